@@ -90,9 +90,13 @@ offset   name           acc   lock   reset       fields
                                                  reason of the last deny: [8] WAKE_PENDING, [9]
                                                  BOUND, [10] FC_ACTIVE
 0x050    PWR_WAKE       W1S          0           [0] write 1: a wake event (reads 0)
-0x054    PWR_Q_BOUND    RO           per speed   [19:0] drain bound in core cycles: the
-                                                 maximum frame time at the active speed plus
-                                                 100 (``doc/uarch/pwr.rst``, "Quiesce")
+0x054    PWR_Q_BOUND    RO           per speed   [19:0] accept bound at the ports in core
+                                                 cycles (``quiesce_req`` rise to
+                                                 ``quiesce_accept`` rise): the maximum frame
+                                                 time at the active speed plus 100; the drain
+                                                 is denied with BOUND 10 cycles earlier, as
+                                                 counted from the synchronized request
+                                                 (``doc/uarch/pwr.rst``, "Quiesce")
 0x058    PWR_Q_TIME     RO           0           [19:0] core cycles from the request (as
                                                  synchronized) to accept, of the last accepted
                                                  quiesce

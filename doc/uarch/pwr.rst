@@ -131,8 +131,7 @@ TXQ_CORE      TXQ_HOST enable (synchronized to ``clk_core``; the host FIFO's wri
 TSEL          TXMM enable (done pulses, word handshakes charged to the shapers);
               ``tsel_tx_wake`` (ungated part of tsel: a class with a non-empty queue whose gate is
               open, not paused, or a gate state change for such a class), except while the
-              sequencer stops new frames (DRAIN, QUIESCED); the fall of that stop (resume, four
-              cycles); register access to the tsel window
+              sequencer stops new frames (DRAIN, QUIESCED); register access to the tsel window
 TXMM          TXFR generator request (``txfr_fc_valid``); ``rxm_verify_rx`` / ``rxm_respond_rx``
               through RXMAC enable (RXMAC open implies TXMM open while ``txmm_merge_en``, the
               merge's ``MERGE_EN`` level); while ``txmm_preempt_active``, ``tsel_hold_req``
@@ -142,10 +141,10 @@ TXFR          TXMM enable (lockstep mPacket stream); ``rxc_fc_xoff`` differing f
               the last close, or any bit set (refresh); ``ra_rs_tx`` not normal; register access
 RXMAC         ``ra_rx_sof_wake`` (below); register access
 RXCLS_CORE    RXMAC enable (words have no ready); RXCLS_HOST busy (egress reads); the fall of
-              the quiesce stop (resume, four cycles: frames held in the buffer while egress was
-              stopped are delivered); register access
-RXCLS_HOST    RXCLS_CORE enable synchronized to ``clk_host`` (the core-to-host FIFO's read side
-              sees new words only on its own clock)
+              the quiesce stop (resume: the cycle of the fall and four more; frames held in the
+              buffer while egress was stopped are delivered); register access
+RXCLS_HOST    RXCLS_CORE busy, that is ``rxcls_core_idle`` low, synchronized to ``clk_host`` (the
+              core-to-host FIFO's read side sees new words only on its own clock)
 STATS         TXQ_CORE, TXMM, TXFR, RXMAC or RXCLS_CORE enable (their events have no ready);
               its time-stamp-unit input register holding an event; register access
 ============  ==================================================================================
@@ -168,6 +167,14 @@ Target: with the reset hold (16) and gating enabled for every unit, every gated 
 within 64 core cycles of the block going idle (the last word at the PMA TX interface, the last
 beat on either host stream or the completion stream, the last register access, whichever is
 latest). Measured by the power tests (test plan).
+
+A frame the block still holds has its last event still to come, so the block is not idle
+while it holds one: a host frame stored in the TX buffer has its last word at the PMA TX
+interface later, also one held there by the quiesce TX stop (sent after the request falls); a
+received frame has its last host beat later, also one held in the RX buffer by the egress stop,
+and a frame still in the receive path (PCS receive, rate-adapter FIFO, RX MAC) keeps the RX
+units busy after its last word has crossed the PMA RX interface (longest at 10G, where the
+words arrive on 2 cycles in 5). A gated clock that runs for such a frame is not late.
 
 Quiesce
 -------
@@ -212,8 +219,11 @@ Rules for the cases the requirements name:
 Bound: ``PWR_Q_BOUND`` = the maximum frame time plus 100 core cycles, where the maximum frame
 time is ``MAX_FRAME_LEN`` + 8 (preamble, SFD) + 12 (IPG) octets at the active speed: ``(L + 20)
 / 8`` core cycles at 25G and ``(L + 20) * 5 / 16`` at 10G, rounded up, formed with shifts and
-adds. Accept therefore comes within the target (one maximum frame time plus 100 core cycles of
-the request) or the request is denied; the power tests measure the accept time (METRIC).
+adds. It is the target at the ports: from the rise of ``quiesce_req`` to the rise of
+``quiesce_accept``, in core cycles. The sequencer counts from the synchronized request, so its
+drain bound is ``PWR_Q_BOUND`` less the synchronizer allowance ``Q_SYNC_CYC`` (10 core cycles,
+below). Accept therefore comes within the target at the ports or the request is denied; the
+power tests measure the accept time at the ports (METRIC).
 Interrupt causes: QUIESCE_ACC on accept, QUIESCE_DENY on deny, WAKE on wake.
 
 Implementation
@@ -227,19 +237,23 @@ module                        domain     function
 ``vg_pwr_cgctl``              both       the nine gate enable registers, the wake terms, the
                                          crossings of enables, idle flags and configuration
 ``vg_pwr_cg`` (x9)            per gate   one gate: busy, hold counter, enable register
+``vg_pwr_stretch`` (x3)       per term   a level held for 4 more cycles after it falls: the
+                                         two crossing terms and the resume
 ``vg_pwr_qseq``               clk_core   sequencer, drain bound, accept time, wake level
 ``vg_cdc_sync2``              both       request, ingress-stopped and new-frame levels in;
                                          accept, deny, wake and the ingress stop out
 ============================  =========  =====================================================
 
-Measured on this tree, gateway at 25G: every gated clock off at most 30 core cycles after the
-block went idle with the reset hold, against the 64-cycle target (``make
-test-pwr_gate_idle_25g``, METRIC ``cg_off_cycles_max``, 30 on seed 1, 29 on seed 2); quiesce
-accepted at most 22 core cycles after the request in the cases of that test, against one
-maximum frame time plus 100 (293) (``make test-pwr_quiesce_deny_25g``, METRIC
-``quiesce_accept_cycles_max``). ``pwr_quiesce_25g`` and ``pwr_quiesce_race_25g`` stop on a
-selector checker (``a_exp_decision``) that does not yet allow for ``pwr_q_stop_tx``, so the
-accept time under traffic was not measured.
+Measured on this tree: every gated clock off at most 30 core cycles after the block went idle
+with the reset hold, against the 64-cycle target, on both configurations (METRIC
+``cg_off_cycles_max``: ``make test-pwr_gate_idle_25g``, 30 on seed 1 and 29 on seed 2; ``make
+test-sensor_pwr_gate_idle_10g``, 29 on seed 1). Quiesce accepted at most 233 core cycles after
+the request at the ports at 25G, against one maximum frame time plus 100 (293) (METRIC
+``quiesce_accept_cycles_max``: ``make test-pwr_quiesce_25g``, 194 on seed 1 and 233 on seed 2;
+``make test-pwr_quiesce_race_25g``, 208; ``make test-pwr_quiesce_deny_25g``, 21), and at most
+514 at 10G on the sensor port, against 581 (``make test-sensor_pwr_quiesce_10g``, seed 1). The
+quiesce tests do not print ``cg_off_cycles_max``; their gating monitor fails a gap in which a
+gate stays open past the target.
 
 Rules where the sections above leave a choice (they bind the RTL and the power tests):
 
@@ -248,31 +262,45 @@ Rules where the sections above leave a choice (they bind the RTL and the power t
 * ``pwr_run_<u>`` is the enable register ORed with ``dft_cg_test_en``, a static DFT level;
   ``PWR_CG_STATUS`` [8:0] is the same in ``clk_core``, the two host gates (0, 7) and their idle
   flags seen through a two-flop synchronizer (2 to 3 core cycles late).
-* Follow terms: the wake terms that are enables of other gates (the TXQ_HOST, TSEL, TXMM,
-  RXMAC, RXCLS_CORE and the STATS sources' enables in the table above, and RXCLS_HOST busy)
-  keep a gate open while they are high but do not restart its hold: the gate closes when its
-  own busy (``!PWR_CG_EN[u]``, ``!<u>_idle``, the other wake terms) has been 0 for
+* Follow terms: the wake terms that accompany other gates (the TXQ_HOST, TSEL, TXMM, RXMAC,
+  RXCLS_CORE and the STATS sources' enables in the table above, RXCLS_HOST busy, RXCLS_CORE busy,
+  and the resume) keep a gate open while they are high but do not restart its hold: the gate
+  closes when its own busy (``!PWR_CG_EN[u]``, ``!<u>_idle``, the other wake terms) has been 0 for
   ``PWR_CG_HOLD + 1`` cycles and no follow term is high. With every term restarting the hold,
-  holds add up along a chain of gates (TXMM, then TSEL and TXFR, then TXQ_CORE, then STATS:
-  four holds of 17 cycles, 68 cycles after TXMM goes idle), which misses the 64-cycle target at
-  the reset hold. A follow term still opens
-  a gate on the next cycle and keeps it open one cycle past the source's last edge, which is
-  what the unit needs to take the source's last outputs; the hold is hysteresis, not needed
-  for correctness (DRAIN skips it).
+  holds add up along a chain of gates (TXMM, then TSEL and TXFR, then TXQ_CORE, then STATS: four
+  holds of 17 cycles, 68 cycles after TXMM goes idle), which misses the 64-cycle target at the
+  reset hold. A follow term still opens a gate on the next cycle and keeps it open one cycle past
+  the source's last edge, which is what the unit needs to take the source's last outputs; the hold
+  is hysteresis, not needed for correctness (DRAIN skips it).
 * The hold compare is ``count >= PWR_CG_HOLD``: a hold written smaller while a gate counts closes
   it at once. ``PWR_CG_EN`` bits 0 and 7, ``PWR_CG_HOLD`` and the sequencer's skip of the hold
   reach the host gates through a two-flop synchronizer; they are quasi-static, and a hold
   changing while it crosses can move only one close.
 * No wake loop: a gate is never woken by the enable of a gate that it wakes, or neither could
   close. The table above has one such pair (RXCLS_CORE and RXCLS_HOST): with both enables as
-  wake terms, both gates would stay open for ever once open. RXCLS_CORE is therefore woken by
-  RXCLS_HOST being busy on its own, that is its idle flag low (synchronized to ``clk_core``) or
-  its ``PWR_CG_EN`` bit clear outside DRAIN and QUIESCED, instead of by its enable. RXCLS_HOST
-  keeps the RXCLS_CORE enable as its wake term.
-* Crossing enable terms (TXQ_HOST enable to TXQ_CORE, RXCLS_CORE enable to RXCLS_HOST) are held
-  for 4 destination cycles after the synchronized enable falls, so that a word written on one
-  side just before it closes reaches the other side's pointer synchronizer while that side still
-  runs, also when the hold is skipped.
+  wake terms, both gates would stay open for ever once open. Each of the two therefore follows
+  the other being busy on its own, never the other's enable: RXCLS_CORE follows RXCLS_HOST's
+  idle flag low (synchronized to ``clk_core``) or its ``PWR_CG_EN`` bit clear outside DRAIN and
+  QUIESCED; RXCLS_HOST follows ``rxcls_core_idle`` low (synchronized to ``clk_host``). Their
+  holds thus run side by side, not one after the other: with the RXCLS_CORE enable as its term,
+  RXCLS_HOST closed only after the RXCLS_CORE hold, the crossing, the stretch and its own hold.
+  ``rxcls_core_idle`` is low in every cycle in which the core side writes the core-to-host FIFO
+  (its egress is part of the flag); it is registered on the RXCLS_CORE gated clock and holds 1
+  while that gate is closed, since the gate closes only on it. RXCLS_HOST's own idle flag stays
+  low until the read side has seen the FIFOs empty and the core egress quiet (rxcls page), so
+  the host gate, once open, cannot close on words still crossing.
+* Crossing terms (TXQ_HOST enable to TXQ_CORE, RXCLS_CORE busy to RXCLS_HOST) are held for 4
+  destination cycles after the synchronized level falls, so that a word written on one side
+  just before it goes idle reaches the other side's pointer synchronizer while that side still
+  runs, also when the hold is skipped. The three stretches of this section (these two and the
+  resume) are one cell, ``vg_pwr_stretch``.
+* Resume: RXCLS_CORE's idle flag is registered on its gated clock, so a gate that closed under
+  the egress stop still shows idle after the stop falls. The fall of the stop is therefore a
+  follow term of RXCLS_CORE for the cycle of the fall and four more: the gate's first edge comes
+  at the end of the next cycle, and with frames held in the buffer the idle flag is low in the
+  cycle after, while the term is still high. TSEL needs no such term: ``tsel_tx_wake`` is a
+  level of registers and the stop (tsel page), high again in the first cycle after the stop
+  falls when a class can start.
 * The RX start-of-frame wake is held for 96 core cycles after ``ra_rx_sof_wake``: longer than a
   word can stay in the rate-adapter FIFO (32 words at the 10G cadence of 2 words in 5 cycles is
   80 cycles, plus the 2 output registers). The first word of the frame thus reaches a running
@@ -303,11 +331,21 @@ Rules where the sections above leave a choice (they bind the RTL and the power t
   true in the deny cycle are recorded in ``PWR_Q_STATUS`` [10:8], which keeps the last deny's
   reasons until the next deny. A host TVALID after the ingress stopped is a WAKE_PENDING reason
   for as long as it is high.
-* The bound counter loads ``PWR_Q_BOUND - 1`` in RUN and reaches zero in the ``PWR_Q_BOUND``-th
-  DRAIN cycle; accept therefore rises at most ``PWR_Q_BOUND`` core cycles after the first
-  cycle the synchronized request is high. ``PWR_Q_TIME`` counts those cycles to the first cycle
-  of the accept register (saturating at 2^20 - 1). The host sees the request 2 to 3 core
-  cycles after it rises and the accept 2 to 3 host cycles after the accept register.
+* Synchronizer allowance ``Q_SYNC_CYC`` = 10 core cycles, at the stated clocks (core 2.56 ns,
+  host 4 ns): the request synchronizer (two ``clk_core`` flops) takes up to 3 core cycles from
+  the ``quiesce_req`` edge to the first cycle the sequencer sees it; the accept synchronizer
+  (two ``clk_host`` flops) takes up to 3 host cycles, 12 ns or 4.7 core cycles, from the accept
+  register to ``quiesce_accept``; one more host cycle (1.6 core cycles) covers a power
+  controller that samples the accept on ``clk_host``. 9.3, rounded up to 10. A slower
+  ``clk_host`` than the stated 250 MHz needs a larger allowance.
+* The bound counter loads ``PWR_Q_BOUND - Q_SYNC_CYC - 1`` in RUN (a register formed beside
+  ``PWR_Q_BOUND``) and reaches zero in the ``(PWR_Q_BOUND - Q_SYNC_CYC)``-th DRAIN cycle, which
+  denies with BOUND; accept therefore rises at most ``PWR_Q_BOUND - Q_SYNC_CYC`` core cycles after
+  the first cycle the synchronized request is high (3 + 4.7 cycles of synchronizers around it: at
+  the ports within ``PWR_Q_BOUND - 2.3`` core cycles of the request). A deny with BOUND reaches
+  the ports between ``PWR_Q_BOUND - 6.4`` and ``PWR_Q_BOUND - 1.3`` core cycles after the request.
+  ``PWR_Q_TIME`` counts the sequencer's cycles to the first cycle of the accept register
+  (saturating at 2^20 - 1).
 * ``PWR_Q_BOUND`` is formed in three registered stages (L + 20; the rounded-up shift, or times 5
   by a shift and an add, then the shift; plus 100) and follows a ``MAX_FRAME_LEN`` or speed
   change 3 cycles later. With the reset ``MAX_FRAME_LEN`` (1518): at 25G (1538 + 7) / 8 = 193,

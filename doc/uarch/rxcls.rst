@@ -436,8 +436,8 @@ both core-to-host FIFOs are empty as the read side sees them and the core side h
 in a row. The quiet level rises at least one core cycle after the last push; two host cycles of
 it give the write-pointer synchronizer at least one more edge than it needs, so an empty read
 side is never a pointer still in flight, and a closed host gate never holds the last beats of a
-frame. The power unit's wake of RXCLS_HOST (RXCLS_CORE enable, synchronized and stretched) is
-the other half of this.
+frame. The power unit's wake of RXCLS_HOST (RXCLS_CORE busy, that is ``rxcls_core_idle`` low,
+synchronized and stretched; the egress is part of that flag) is the other half of this.
 
 Masks: ``rxc_st_valid``, ``rxc_irq_ev`` and ``rxc_rb_ack`` (to the statistics unit and the
 always-on pwr) are ANDed with ``pwr_run_rxcls_core``; ``m_axis_rx_tvalid`` with

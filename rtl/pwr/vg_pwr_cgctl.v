@@ -1,19 +1,20 @@
 // Clock-gate controls: the nine gate enable registers (vg_pwr_cg), seven in clk_core and TXQ_HOST
-// and RXCLS_HOST in clk_host, with the wake terms of the power page ("Clock gating").
+// and RXCLS_HOST in clk_host, with the wake and follow terms of the power page ("Clock gating").
 // Latency: a wake term in cycle t opens its gate for the edge at the end of cycle t + 1; a term
 // that crosses domains adds its two-flop synchronizer (2 to 3 destination cycles). The RX
 // start-of-frame wake opens RXMAC 5 to 6 clk_core edges after the rate adapter's pulse leaves
 // its source register (3 in the pulse synchronizer, 1 here, the gated edge).
-// Hazards: an enable term of another gate must not wake a gate that wakes it back, or neither
-// could close; RXCLS_CORE is therefore woken by RXCLS_HOST being busy on its own (idle flag low or
-// gating disabled), not by its enable, which also follows RXCLS_CORE. The crossing enable terms
-// are stretched by STRETCH destination cycles, so that words written on one side just before it
-// closes are seen on the other side before the other side can close. The RX start-of-frame wake is
-// held for RX_WAKE_CYC cycles, longer than any word stays in the rate-adapter FIFO, so that the
-// first word of the frame reaches an RX MAC that runs whatever the hold setting and in DRAIN and
-// QUIESCED, where the hold is skipped. The host-domain copies of PWR_CG_HOLD and PWR_CG_EN are
-// quasi-static levels: a write is seen in clk_host 2 to 3 cycles later, and a hold changing while
-// it crosses can only move one close.
+// Hazards: a gate must not follow a term that it holds up itself, or neither gate could close;
+// RXCLS_CORE and RXCLS_HOST therefore follow each other's busy level (the idle flag low; for
+// RXCLS_HOST also its gating disabled), never each other's enable, so their holds run side by
+// side. The crossing terms are stretched by STRETCH destination cycles (vg_pwr_stretch), so
+// that words written on one side just before it goes idle are seen on the other side before
+// the other side can close. The RX start-of-frame wake is held for RX_WAKE_CYC cycles, longer
+// than any word stays in the rate-adapter FIFO, so that the first word of the frame reaches an
+// RX MAC that runs whatever the hold setting and in DRAIN and QUIESCED, where the hold is
+// skipped. The host-domain copies of PWR_CG_HOLD and PWR_CG_EN are quasi-static levels: a
+// write is seen in clk_host 2 to 3 cycles later, and a hold changing while it crosses can only
+// move one close.
 // Handshakes: none.
 module vg_pwr_cgctl #(
   parameter integer NUM_CLASSES = 8
@@ -58,25 +59,24 @@ module vg_pwr_cgctl #(
   `include "vg_regmap.vh"
   `include "vg_sideband.vh"
   localparam integer NC = NUM_CLASSES;
-  localparam integer STRETCH = 4;  // cycles a crossing enable term is held
+  localparam integer STRETCH = 4;  // cycles a crossing term (and the resume) is held
   localparam integer RX_WAKE_CYC = 96;  // > 32 FIFO words at the 10G cadence (80 cycles) + 2
   localparam integer RXW_W = 7;
 
   // ---------------------------------------------------------------------------------------
   // Crossings
   // ---------------------------------------------------------------------------------------
-  wire [       10:0] host_cfg_w;  // {skip_hold, cg_en[7], cg_en[0], hold}
-  wire [        7:0] hold_host_w;
-  wire               cg_en_txqh_w;
-  wire               cg_en_rxch_w;
-  wire               skip_host_w;
-  wire               rxcc_en_host_w;  // RXCLS_CORE enable in clk_host
-  wire [        3:0] host_view_w;  // {idle RXCLS_HOST, idle TXQ_HOST, en RXCLS_HOST, en TXQ_HOST}
-  reg  [STRETCH-1:0] rxcc_str_q;
-  reg  [STRETCH-1:0] txqh_str_q;
-  wire               rxcc_wake_w;
-  wire               txqh_wake_w;
-  wire               rxch_busy_w;  // RXCLS_HOST busy without its wake term, clk_core view
+  wire [10:0] host_cfg_w;  // {skip_hold, cg_en[7], cg_en[0], hold}
+  wire [ 7:0] hold_host_w;
+  wire        cg_en_txqh_w;
+  wire        cg_en_rxch_w;
+  wire        skip_host_w;
+  wire        rxcc_idle_host_w;  // RXCLS_CORE idle flag in clk_host
+  wire        rxcc_busy_host_w;
+  wire [ 3:0] host_view_w;  // {idle RXCLS_HOST, idle TXQ_HOST, en RXCLS_HOST, en TXQ_HOST}
+  wire        rxcc_wake_w;
+  wire        txqh_wake_w;
+  wire        rxch_busy_w;  // RXCLS_HOST busy without its follow term, clk_core view
 
   vg_cdc_sync2 #(
     .W(11)
@@ -92,14 +92,19 @@ module vg_pwr_cgctl #(
   assign cg_en_rxch_w = host_cfg_w[9];
   assign skip_host_w  = host_cfg_w[10];
 
+  // RXCLS_CORE busy: its idle flag low (the flag is registered on the RXCLS_CORE gated clock and
+  // holds 1 while that gate is closed). It covers every cycle in which the core side may write
+  // the core-to-host FIFO. The register itself crosses; the inversion is after the synchronizer.
   vg_cdc_sync2 #(
     .W(1)
-  ) u_sync_rxcc_en (
+  ) u_sync_rxcc_idle (
     .clk  (clk_host),
     .rst_n(rst_host_n),
-    .d    (gate_en[VG_GATE_RXCLS_CORE]),
-    .q    (rxcc_en_host_w)
+    .d    (unit_idle[VG_GATE_RXCLS_CORE]),
+    .q    (rxcc_idle_host_w)
   );
+
+  assign rxcc_busy_host_w = !rxcc_idle_host_w;
 
   // The host-domain enables and idle flags are registers in clk_host.
   vg_cdc_sync2 #(
@@ -117,25 +122,26 @@ module vg_pwr_cgctl #(
     .q(host_view_w)
   );
 
-  // Stretch of the crossing enable terms (a shift register of the synchronized level).
-  always @(posedge clk_host or negedge rst_host_n) begin
-    if (!rst_host_n) begin
-      rxcc_str_q <= {STRETCH{1'b1}};
-    end else begin
-      rxcc_str_q <= {rxcc_str_q[STRETCH-2:0], rxcc_en_host_w};
-    end
-  end
+  // Stretch of the crossing terms, in the destination domain.
+  vg_pwr_stretch #(
+    .N        (STRETCH),
+    .RESET_VAL(1'b1)
+  ) u_str_rxcc (
+    .clk    (clk_host),
+    .rst_n  (rst_host_n),
+    .lvl_in (rxcc_busy_host_w),
+    .lvl_out(rxcc_wake_w)
+  );
 
-  always @(posedge clk_core or negedge rst_core_n) begin
-    if (!rst_core_n) begin
-      txqh_str_q <= {STRETCH{1'b1}};
-    end else begin
-      txqh_str_q <= {txqh_str_q[STRETCH-2:0], host_view_w[0]};
-    end
-  end
-
-  assign rxcc_wake_w = rxcc_en_host_w || (|rxcc_str_q);
-  assign txqh_wake_w = host_view_w[0] || (|txqh_str_q);
+  vg_pwr_stretch #(
+    .N        (STRETCH),
+    .RESET_VAL(1'b1)
+  ) u_str_txqh (
+    .clk    (clk_core),
+    .rst_n  (rst_core_n),
+    .lvl_in (host_view_w[0]),
+    .lvl_out(txqh_wake_w)
+  );
 
   // ---------------------------------------------------------------------------------------
   // RX start-of-frame wake, held until the frame's first word has left the rate adapter
@@ -157,26 +163,35 @@ module vg_pwr_cgctl #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Resume from a quiesce stop: frames held in the RX buffer (egress stopped) and frames
-  // queued for TX wait for units that may have closed while stopped. The fall of the stop
-  // wakes RXCLS_CORE and TSEL for STRETCH cycles (longer than their registered idle flags
-  // take to fall when they have work), whatever the hold setting.
+  // Resume from a quiesce stop: frames held in the RX buffer while egress was stopped wait for
+  // RXCLS_CORE, whose idle flag (registered on its gated clock) still shows the stop if the
+  // gate closed under it. The fall of the stop holds RXCLS_CORE open in that cycle and STRETCH
+  // more (a follow term): its first edge comes at the end of the next cycle, and with frames
+  // held its idle flag is low in the cycle after, while the term is still high. Without frames
+  // held the gate closes when the term falls, or at the end of its hold if that runs later. TSEL
+  // needs no such term: tsel_tx_wake is a level of registers and the stop, high again in the
+  // first cycle after the stop falls.
   // ---------------------------------------------------------------------------------------
-  reg                stop_d_q;
-  reg  [STRETCH-1:0] resume_q;
-  wire               resume_w;
+  reg  stop_d_q;
+  wire resume_w;
 
   always @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
       stop_d_q <= 1'b0;
-      resume_q <= {STRETCH{1'b0}};
     end else begin
       stop_d_q <= skip_hold;
-      resume_q <= {resume_q[STRETCH-2:0], stop_d_q && !skip_hold};
     end
   end
 
-  assign resume_w = |resume_q;
+  vg_pwr_stretch #(
+    .N        (STRETCH),
+    .RESET_VAL(1'b0)
+  ) u_str_resume (
+    .clk    (clk_core),
+    .rst_n  (rst_core_n),
+    .lvl_in (stop_d_q && !skip_hold),
+    .lvl_out(resume_w)
+  );
 
   // ---------------------------------------------------------------------------------------
   // TXFR: flow-control state at the last close
@@ -197,9 +212,9 @@ module vg_pwr_cgctl #(
   assign fc_wake_w = (|rxc_fc_xoff) || (rxc_fc_xoff != xoff_close_q);
 
   // ---------------------------------------------------------------------------------------
-  // Wake terms per gate (power page, "Clock gating"). The enables of other gates (and the
-  // busy level of RXCLS_HOST) are follow terms: they hold a gate open without restarting its
-  // hold. Every other term is a wake.
+  // Wake terms per gate (power page, "Clock gating"). The enables of other gates, the busy
+  // levels of RXCLS_CORE and RXCLS_HOST and the resume are follow terms: they hold a gate open
+  // without restarting its hold. Every other term is a wake.
   // ---------------------------------------------------------------------------------------
   wire [8:0] wake_w;
   wire       hold_chg_w;
@@ -210,8 +225,7 @@ module vg_pwr_cgctl #(
   assign wake_w[VG_GATE_TXQ_CORE]     = rb_wake[VG_GATE_TXQ_CORE];
   assign follow_w[VG_GATE_TXQ_CORE]   = txqh_wake_w || gate_en[VG_GATE_TSEL];
   // A class ready to send is no wake while the sequencer stops new frames (DRAIN, QUIESCED).
-  assign wake_w[VG_GATE_TSEL]         = (tsel_tx_wake && !skip_hold) || resume_w ||
-                                        rb_wake[VG_GATE_TSEL];
+  assign wake_w[VG_GATE_TSEL]         = (tsel_tx_wake && !skip_hold) || rb_wake[VG_GATE_TSEL];
   assign follow_w[VG_GATE_TSEL]       = gate_en[VG_GATE_TXMM];
   // A hold or release acts only while preemption is active (the merge's own register, which
   // changes only while TXMM runs); verify and respond events from the RX MAC act only while
@@ -226,8 +240,8 @@ module vg_pwr_cgctl #(
   assign wake_w[VG_GATE_RXMAC]        = ra_rx_sof_wake || rxw_q || rb_wake[VG_GATE_RXMAC];
   assign follow_w[VG_GATE_RXMAC]      = 1'b0;
   assign rxch_busy_w = !host_view_w[3] || (!cg_en[VG_GATE_RXCLS_HOST] && !skip_hold);
-  assign wake_w[VG_GATE_RXCLS_CORE]   = resume_w || rb_wake[VG_GATE_RXCLS_CORE];
-  assign follow_w[VG_GATE_RXCLS_CORE] = gate_en[VG_GATE_RXMAC] || rxch_busy_w;
+  assign wake_w[VG_GATE_RXCLS_CORE]   = rb_wake[VG_GATE_RXCLS_CORE];
+  assign follow_w[VG_GATE_RXCLS_CORE] = gate_en[VG_GATE_RXMAC] || rxch_busy_w || resume_w;
   assign wake_w[VG_GATE_RXCLS_HOST]   = 1'b0;
   assign follow_w[VG_GATE_RXCLS_HOST] = rxcc_wake_w;
   assign wake_w[VG_GATE_STATS]        = stats_ev_pending || rb_wake[VG_GATE_STATS];

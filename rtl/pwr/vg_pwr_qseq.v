@@ -5,10 +5,11 @@
 // deny rise one edge after the cycle that decides them; a wake event in QUIESCED raises wake on
 // the next edge. The bound follows a MAX_FRAME_LEN or speed change 3 cycles later.
 // Ordering: in DRAIN a deny reason (a wake event of this very cycle included, so that no event
-// falls between the drain and QUIESCED) wins over accept in the same cycle, so an accept comes
-// at most PWR_Q_BOUND cycles after the synchronized request (the bound counter loads the bound
-// minus one and reaches zero in the PWR_Q_BOUND-th DRAIN cycle). A request that falls in DRAIN
-// (the controller withdrew it) returns to RUN without an answer.
+// falls between the drain and QUIESCED) wins over accept in the same cycle. The bound counter
+// loads PWR_Q_BOUND - Q_SYNC_CYC - 1, so the accept register rises at most PWR_Q_BOUND -
+// Q_SYNC_CYC cycles after the synchronized request; Q_SYNC_CYC covers the synchronizers outside
+// (request in, accept or deny out), so that the accept at the ports comes within PWR_Q_BOUND.
+// A request that falls in DRAIN (the controller withdrew it) returns to RUN without an answer.
 // Timing: the bound is formed in three registered stages of at most two adds (no multiply or
 // divide): (L + 20) / 8 at 25G and (L + 20) * 5 / 16 at 10G, both rounded up, plus 100.
 // Handshakes: four-phase quiesce_req / quiesce_accept or quiesce_deny (the synchronizers are
@@ -49,17 +50,25 @@ module vg_pwr_qseq (
   localparam [BW-1:0] TIME_MAX = {BW{1'b1}};
   localparam [14:0] OVERHEAD = 15'd20;  // preamble and SFD (8) plus IPG (12) octets
   localparam [BW-1:0] MARGIN = 20'd100;  // core cycles beyond one maximum frame time
+  // Synchronizer allowance, core cycles at the stated clocks (core 2.56 ns, host 4 ns): the
+  // request synchronizer, up to 3 core cycles from the quiesce_req edge to the first cycle the
+  // sequencer sees it; the accept synchronizer, up to 3 host cycles (4.7 core cycles) from the
+  // accept register to quiesce_accept; and one host cycle (1.6 core cycles) in which a clk_host
+  // controller samples the accept. 9.3, rounded up.
+  localparam [BW-1:0] Q_SYNC_CYC = 20'd10;
+  localparam [BW-1:0] DRAIN_ADD = MARGIN - Q_SYNC_CYC - 20'd1;  // load of the bound counter
 
   // ---------------------------------------------------------------------------------------
   // Drain bound
   // ---------------------------------------------------------------------------------------
-  reg  [14:0] frame_oct_q;  // L + 20 octets
-  reg  [13:0] frame_cyc_q;  // maximum frame time in core cycles
-  wire [16:0] oct_x5_w;
-  wire [16:0] cyc10_sum_w;
-  wire [15:0] cyc25_sum_w;
-  wire [13:0] cyc10_w;
-  wire [13:0] cyc25_w;
+  reg  [  14:0] frame_oct_q;  // L + 20 octets
+  reg  [  13:0] frame_cyc_q;  // maximum frame time in core cycles
+  reg  [BW-1:0] drain_q;  // load of the bound counter: PWR_Q_BOUND - Q_SYNC_CYC - 1
+  wire [  16:0] oct_x5_w;
+  wire [  16:0] cyc10_sum_w;
+  wire [  15:0] cyc25_sum_w;
+  wire [  13:0] cyc10_w;
+  wire [  13:0] cyc25_w;
 
   assign oct_x5_w    = {frame_oct_q, 2'b00} + {2'b00, frame_oct_q};
   assign cyc10_sum_w = oct_x5_w + 17'd15;
@@ -75,10 +84,12 @@ module vg_pwr_qseq (
       frame_oct_q <= 15'd0;
       frame_cyc_q <= 14'd0;
       bound_q     <= MARGIN;
+      drain_q     <= DRAIN_ADD;
     end else begin
       frame_oct_q <= {1'b0, max_len} + OVERHEAD;
       frame_cyc_q <= speed_25g ? cyc25_w : cyc10_w;
       bound_q     <= {6'd0, frame_cyc_q} + MARGIN;
+      drain_q     <= {6'd0, frame_cyc_q} + DRAIN_ADD;
     end
   end
 
@@ -145,7 +156,7 @@ module vg_pwr_qseq (
       tcnt_q <= {BW{1'b0}};
       pend_q <= 1'b0;
     end else if (state_q == VG_PWR_Q_RUN) begin
-      cnt_q  <= bound_q - 1'b1;
+      cnt_q  <= drain_q;
       tcnt_q <= {{(BW - 2) {1'b0}}, 2'd2};
       pend_q <= 1'b0;
     end else if (state_q == VG_PWR_Q_DRAIN) begin
