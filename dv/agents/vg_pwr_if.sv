@@ -2,7 +2,9 @@
 // and idle flags (doc/interfaces.rst, "Power and control"; bit = gate number of the register
 // map: 0 TXQ_HOST, 1 TXQ_CORE, 2 TSEL, 3 TXMM, 4 TXFR, 5 RXMAC, 6 RXCLS_CORE, 7 RXCLS_HOST,
 // 8 STATS), the quiesce and DFT pins and the activity of the external interfaces, all driven by
-// the bench harness. It keeps, per gate, the count and the time of the rising edges of the
+// the bench harness, and the rate adapter's output word (rx_ra_busy: a word that is not all
+// idle leaves the rate adapter for the RX MAC), the boundary between the ungated PCS and the
+// gated receive units. It keeps, per gate, the count and the time of the rising edges of the
 // gated clock, for the gating monitor (vg_pwr_checker).
 interface vg_pwr_if (
     input logic clk_host,
@@ -26,6 +28,7 @@ interface vg_pwr_if (
   logic          wake;
   logic          dft_cg_test_en;
   logic          irq;
+  logic          rx_ra_busy;
   longint        edges[NG];
   realtime       last_edge_t[NG];
 

@@ -135,7 +135,9 @@ assign cpl_if.tuser = '0;
                          MAC.pwr_run_tsel, MAC.pwr_run_txq_core, MAC.pwr_run_txq_host}; \
     assign pwr_if.idle = {MAC.stats_idle, MAC.rxcls_host_idle, MAC.rxcls_core_idle, \
                           MAC.rxmac_idle, MAC.txfr_idle, MAC.txmm_idle, MAC.tsel_idle, \
-                          MAC.txq_core_idle, MAC.txq_host_idle};
+                          MAC.txq_core_idle, MAC.txq_host_idle}; \
+    assign pwr_if.rx_ra_busy = MAC.ra_col_en && \
+        !(MAC.ra_xgc == 8'hFF && MAC.ra_xgd == {8{8'h07}});
 
 if (CFG == 0) begin : g_gw
   vg_tsn_mac_gateway u_dut (`VG_TB_DUT_PORTS);
