@@ -12,10 +12,33 @@ package vg_top_tests_pkg;
   `include "vg_pwr_test_base.svh"
   `include "vg_pwr_test_gate.svh"
   `include "vg_pwr_test_quiesce.svh"
+  `include "vg_pwr_test_wake_loss.svh"
+`ifdef VG_PWR_WAKE_PROBE
+  // Wake tests: their probe (vg_pwr_test_wake_if.sv, vg_pwr_test_wake_bind.sv) is compiled only
+  // by their fragments, which define VG_PWR_WAKE_PROBE.
+  `include "vg_pwr_test_wake_probe.svh"
+  `include "vg_pwr_test_wake_mon.svh"
+  `include "vg_pwr_test_wake.svh"
+`endif
 
   function automatic vg_test_base make_test(string name, vg_env env);
     vg_pwr_test_gate    t_g;
     vg_pwr_test_quiesce t_q;
+    vg_pwr_test_wake_loss t_l;
+`ifdef VG_PWR_WAKE_PROBE
+    vg_pwr_test_wake    t_w;
+    case (name)
+      "pwr_wake_margin_25g": begin
+        t_w = new(name, env, 1'b1);
+        return t_w;
+      end
+      "pwr_wake_margin_10g": begin
+        t_w = new(name, env, 1'b0);
+        return t_w;
+      end
+      default: ;
+    endcase
+`endif
     case (name)
       "pwr_gate_idle_25g": begin
         t_g = new(name, env, 1'b1, vg_pwr_test_gate::IDLE);
@@ -36,6 +59,10 @@ package vg_top_tests_pkg;
       "pwr_wake_rx_10g": begin
         t_g = new(name, env, 1'b0, vg_pwr_test_gate::WAKE_RX);
         return t_g;
+      end
+      "pwr_wake_loss_25g": begin
+        t_l = new(name, env, 1'b1);
+        return t_l;
       end
       "pwr_dft_25g": begin
         t_g = new(name, env, 1'b1, vg_pwr_test_gate::DFT);
