@@ -5,7 +5,7 @@ SHELL := /bin/bash
 TESTS :=
 include $(sort $(wildcard dv/tests/*.mk dv/tests/*/*.mk))
 
-.PHONY: all lint test elab print-var list-tests clean
+.PHONY: all lint test elab print-var list-tests clean formal
 all: lint test elab
 
 # The value is printed by make itself, not by a shell, so that any text in it is safe.
@@ -27,6 +27,10 @@ lint:
 
 elab:
 	@bash syn/run_elab.sh
+
+# formal: every SymbiYosys proof in dv/formal, task by task; closes with "N passed, N failed".
+formal:
+	@bash dv/scripts/run_formal.sh
 
 clean:
 	rm -rf build
