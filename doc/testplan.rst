@@ -1231,6 +1231,12 @@ Checkers of these tests:
   TXQ_HOST is stopped, ``m_axis_rx_tvalid`` low while RXCLS_HOST is stopped; ``rb_req`` of the
   txq, tsel, txmm, txfr, rxmac, rxcls and stats windows and their ``rb_ack`` only while the
   window's gate runs).
+* Transfer checker ``vg_pwr_hs_sva`` (``dv/sva/pwr_bind.sv``, in the same builds): on every
+  unit-to-unit interface with a gated end (interfaces page), a word transfer (valid and
+  ready) or a one-cycle pulse without ready happens only in a cycle where ``pwr_run`` of
+  both ends is 1 (a never-gated end counts as running), and the follow terms of the wake
+  table hold (table below). With ``+PWR_HS_SVA_STATS`` it prints per interface the
+  transfers and the cycles in which an end was stopped.
 
 .. list-table::
    :header-rows: 1
@@ -1321,13 +1327,244 @@ Checkers of these tests:
      - none
      - ``quiesce_accept_cycles_max``
 
+Transfers between gated units (``vg_pwr_hs_sva``). The interfaces with two ends on different
+gated clocks, or one gated and one never gated, as the interfaces page lists them, with the
+rule the specification gives for each (power page, "Clock gating", its wake table and its
+rules; the run masks of the unit pages) and the properties that check it. ``a_*`` properties
+fail when a transfer or pulse is seen in a cycle in which ``pwr_run`` of one end is 0;
+``f_*`` properties fail when a gate does not run in the cycle after one in which the gate
+whose enable is its follow term ran (the term opens it on the next cycle and keeps it open one
+cycle past the source's last edge). The host streams and the register bus are checked by
+``vg_pwr_xfer_sva`` and are not repeated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 40 24
+
+   * - interface (signals)
+     - ends
+     - rule of the specification
+     - properties
+   * - grants (``tsel_X_grant``, one cycle)
+     - TSEL to TXQ_CORE
+     - the grant registers are ANDed with ``pwr_run_tsel`` (selector page, signals to
+       other-gate logic); the TSEL enable is a follow term of TXQ_CORE (wake table: grants
+       are one-cycle pulses)
+     - ``a_exp_grant``, ``a_pre_grant``, ``f_tsel_txq_core``
+   * - read-context words (``txq_X_valid``, ``txmm_X_ready``), charged to the shaper by tsel
+     - TXQ_CORE to TXMM, TSEL observes
+     - ``txq_X_valid`` ANDed with ``pwr_run_txq_core`` (TX queue page), ``txmm_X_ready`` with
+       ``pwr_run_txmm`` (merge page); context word valid is a TXMM wake term; the TXMM enable
+       is a follow term of TSEL (word handshakes charged to the shapers)
+     - ``a_exp_word``, ``a_pre_word`` (all three ends run), ``f_txmm_tsel``
+   * - underrun drop (``txmm_X_drop``, one cycle)
+     - TXMM to TXQ_CORE
+     - zero while the merge is idle, so never held by a stopped TXMM (merge page)
+     - ``a_exp_drop``, ``a_pre_drop``
+   * - frame done (``txmm_X_done``, one cycle)
+     - TXMM to TSEL
+     - zero while the merge is idle; TXMM enable follow term of TSEL
+     - ``a_exp_done``, ``a_pre_done``, ``f_txmm_tsel``
+   * - verify and respond events (``rxm_verify_rx``, ``rxm_respond_rx``, one cycle)
+     - RXMAC to TXMM
+     - ANDed with ``pwr_run_rxmac`` (RX MAC page); the events reach the merge only while
+       ``txmm_merge_en``, and the RXMAC enable keeps TXMM open while it is set (wake table,
+       interfaces page)
+     - ``a_verify_rx``, ``a_respond_rx`` (with ``txmm_merge_en``), ``f_rxmac_txmm``
+   * - mPacket words (``txmm_valid``, ``txfr_ready``)
+     - TXMM to TXFR
+     - ``txmm_valid`` ANDed with ``pwr_run_txmm``, ``txfr_ready`` with ``pwr_run_txfr``; the
+       TXMM enable is a follow term of TXFR (lockstep mPacket stream)
+     - ``a_mpkt_word``, ``f_txmm_txfr``
+   * - MAC control words (``txfr_fc_valid``, ``txmm_fc_ready``)
+     - TXFR to TXMM
+     - ``txfr_fc_valid`` ANDed with ``pwr_run_txfr``, ``txmm_fc_ready`` with ``pwr_run_txmm``;
+       ``txfr_fc_valid`` is a TXMM wake term
+     - ``a_fc_word``
+   * - internal XGMII (``txfr_xgd``, ``txfr_xgc``, ``txfr_ts_mark`` on ``ptx_col_en``)
+     - TXFR to pcs_tx (never gated)
+     - the encoder takes a word on every ``ptx_col_en``; words between frames are idle, and
+       when the framer stops every word in flight is idle (TX framer page, first edge after
+       reopening)
+     - ``a_xgmii_tx_idle``: idle word, no mark, on a ``ptx_col_en`` cycle with TXFR stopped
+   * - TX timestamp pulses (``txfr_ts_req``, ``txfr_ts_end``)
+     - TXFR to tsu (never gated)
+     - ANDed with ``pwr_run_txfr`` (TX framer page, run masks)
+     - ``a_tx_ts_req``, ``a_tx_ts_end``
+   * - RX line section (``ra_col_en``, ``ra_xgd``, ``ra_xgc``; no ready)
+     - rxra (never gated) to RXMAC
+     - the RX start-of-frame wake, held 96 core cycles, opens RXMAC before the /S/ word
+       arrives; the RX MAC is not idle while a frame is in its stages (power page; RX MAC
+       page, idle rule)
+     - ``a_ra_frame_word``: every word from a /S/ (lane 0 or 4) to the word with the next
+       control character arrives while RXMAC runs
+   * - RX timestamp take (``rxm_ts_take``, one cycle)
+     - RXMAC to tsu (never gated)
+     - ANDed with ``pwr_run_rxmac`` (RX MAC page)
+     - ``a_rx_ts_take``
+   * - frame words (``rxm_valid``; no ready)
+     - RXMAC to RXCLS_CORE
+     - ANDed with ``pwr_run_rxmac``; the RXMAC enable is a follow term of RXCLS_CORE (words
+       have no ready)
+     - ``a_rxm_word``, ``f_rxmac_rxcls_core``
+   * - statistics events (``txq_st_valid``, ``txmm_st_valid``, ``txfr_st_valid``,
+       ``rxm_st_valid``, ``rxm_mm_st_valid``, ``rxc_st_valid``; no ready)
+     - TXQ_CORE, TXMM, TXFR, RXMAC, RXCLS_CORE to STATS
+     - the enables of the five sources are follow terms of STATS (their events have no
+       ready); rxmac and rxcls AND their valids with their ``pwr_run``, txfr needs none
+       (statistics, RX MAC, RX classifier, TX framer pages)
+     - ``a_st_txq``, ``a_st_txmm``, ``a_st_txfr``, ``a_st_rxm``, ``a_st_rxm_mm``,
+       ``a_st_rxc``, ``f_stats``
+   * - interrupt events (``txq_irq_ev``, ``txmm_irq_ev``, ``rxc_irq_ev``, ``stats_irq_ev``)
+     - TXQ_CORE, TXMM, RXCLS_CORE, STATS to pwr (never gated)
+     - ANDed with the unit's ``pwr_run`` (unit pages, run masks)
+     - ``a_irq_txq``, ``a_irq_txmm``, ``a_irq_rxc``, ``a_irq_stats``
+
+Interfaces with a gated end that have no transfer property, and why: levels, which are read
+and never counted (``txq_q_nonempty``, ``txq_q_head_len``, ``txq_X_busy``, ``tsel_pmac_map``,
+``tsel_hold_req``, ``txmm_preempt_active``, ``txmm_hold_active``, ``rxm_pause`` from the
+ungated quanta timers, ``rxc_fc_xoff``, ``ra_rs_tx``, the PTP time bus, ``tsu_tx_egress_*``,
+``tsu_rx_ts_*``, the global configuration, the quiesce stops and stopped levels);
+``tsel_irq_ev`` (from the ungated part of the selector); the time-stamp unit's statistics
+record (it enters the ungated input register of the statistics unit; the hand-over inside
+that unit is not checked here); the crossings inside txq (host FIFO, TXQ_HOST to TXQ_CORE) and
+rxcls (core-to-host FIFO, RXCLS_CORE to RXCLS_HOST), whose FIFOs the common cell checkers
+check and whose synchronized, stretched follow terms no property checks. The completion
+stream and the timestamp phase return have no gated end.
+
+Runs of the transfer checker, on the tree of the last commit with the checker files added
+(``VG_BUILD_DIR=<dir> bash dv/scripts/run_test.sh <test> <seed>``, then the built bench again
+with the same seed and plusargs and ``+PWR_HS_SVA_STATS +verilator+error+limit+1000000``, so
+that every property that fires is listed): no ``vg_pwr_hs_sva`` property fired in
+``pwr_gate_random_25g`` (seeds 1, 2), ``pwr_gate_idle_25g`` (seeds 1, 2),
+``pwr_quiesce_race_25g``, ``pwr_quiesce_deny_25g``, ``pwr_wake_rx_25g``, ``pwr_wake_rx_10g``,
+``pwr_dft_25g``, ``sensor_pwr_gate_idle_10g``, ``loopback_25g``, ``loopback_10g``,
+``preempt_mix_25g``, ``fc_loopback_pfc_25g``, ``tx_priority`` (TX-path bench) and
+``rx_backpressure`` (RX-path test), seed 1 unless named, all of which pass, nor in the
+known-issue tests ``pwr_quiesce_25g`` and ``sensor_pwr_quiesce_10g`` (seed 1), which fail on
+their gating monitor as listed below. The top-level, preemption, flow-control, TX-path and
+RX-path tests leave ``PWR_CG_EN`` at its reset value 0: no gate stops in them (0 cycles with
+an end stopped), so the properties cannot fail there; only the power tests exercise them.
+Transfers and stopped cycles in ``pwr_gate_random_25g`` seed 1 (the bench of ``make
+test-pwr_gate_random_25g`` with ``+PWR_HS_SVA_STATS``): grants 234 (4,063 cycles with an end
+stopped), read-context words 15,507 (6,025), mPacket words 15,507 (6,034),
+TX timestamp pulses 92 (4,093), RX frame words 18,333 (8,935 ``ra_col_en`` cycles with RXMAC
+stopped), RX frame words to rxcls 18,072 (8,945), statistics events 589 (12,577). In no power
+test were there verify or respond events (no power test sets ``MERGE_EN``), MAC control
+frame words (no power test runs the automatic flow control) or interrupt events of txq, txmm,
+rxcls or stats: ``a_verify_rx``, ``a_respond_rx``, ``f_rxmac_txmm``, ``a_fc_word`` and the
+four ``a_irq_*`` properties were never checked with a transfer or with the enable they need.
+
+Found by these runs: in the first version of the checker the follow properties were written
+on ``pwr_run`` and fired in ``pwr_dft_25g`` at the fall of ``dft_cg_test_en``, where every
+gate stops together; a checker mistake (the follow terms of the power page are the gate
+enables, and ``pwr_run`` is the enable ORed with ``dft_cg_test_en``). The follow properties
+now use the enables (``pwr_gate_en``). No design defect was found. Found by reading: a rule of
+the power page says TXMM is woken by the RXMAC enable "whether ``MERGE_EN`` is set or not",
+while its wake table and the interfaces page (``txmm_merge_en``) open TXMM from RXMAC only while
+``MERGE_EN`` is set; ``f_rxmac_txmm`` follows the wake table and the interfaces page.
+
+Deliberate test bugs (mutants) that show the properties can fire. Each was applied by hand to
+a copy of the tree under the build folder, never to the product, and the named test was run
+on the copy (seed 1 unless named) with the checker as it is now, except the two rows marked
+"first version" (follow properties on ``pwr_run``, which equals the enable in these tests:
+``dft_cg_test_en`` stays low in them). A property counts as shown when it fires; times are
+the simulation time in picoseconds of its first failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 30 20
+
+   * - deliberate test bug (file: old text, new text)
+     - test
+     - properties that fired (first time)
+     - rest of the run
+   * - ``rtl/pwr/vg_pwr_cgctl.v``: ``follow_w[VG_GATE_TXQ_CORE] = txqh_wake_w ||
+       gate_en[VG_GATE_TSEL];``, ``follow_w[VG_GATE_TXQ_CORE] = txqh_wake_w;`` (TSEL enable
+       no longer a follow term of TXQ_CORE)
+     - ``pwr_gate_random_25g``
+     - ``f_tsel_txq_core`` (6,506,540,000; 8,444 times; also in seeds 2 to 5)
+     - the test's own checks pass: every grant still met a running TXQ_CORE
+       (``a_exp_grant`` did not fire)
+   * - ``vg_pwr_cgctl.v``: ``follow_w[VG_GATE_TSEL] = gate_en[VG_GATE_TXMM];``,
+       ``follow_w[VG_GATE_TSEL] = 1'b0;`` (TXMM enable no longer a follow term of TSEL)
+     - ``pwr_gate_random_25g``
+     - ``f_txmm_tsel`` (2,164,780,000; 10,204 times; also in seeds 2 and 3)
+     - the test's own checks pass; no word or done pulse met a stopped TSEL
+   * - ``vg_pwr_cgctl.v``: ``follow_w[VG_GATE_TXFR] = gate_en[VG_GATE_TXMM];``,
+       ``follow_w[VG_GATE_TXFR] = 1'b0;`` (TXMM enable no longer a follow term of TXFR)
+     - ``pwr_gate_random_25g``
+     - first version: ``f_txmm_txfr`` (2,164,780,000); no transfer property: the merge's
+       masks hold its mPacket words back from the stopped framer
+     - TXFR never reopens: test fails (traffic not drained, gating monitor)
+   * - ``vg_pwr_cgctl.v``: ``follow_w[VG_GATE_RXCLS_CORE] = gate_en[VG_GATE_RXMAC] ||
+       rxch_busy_w;``, ``follow_w[VG_GATE_RXCLS_CORE] = rxch_busy_w;`` (RXMAC enable no
+       longer a follow term of RXCLS_CORE)
+     - ``pwr_gate_random_25g``
+     - first version: ``f_rxmac_rxcls_core`` (2,164,780,000), ``a_rxm_word``
+       (2,768,940,000; RX MAC words into a stopped classifier)
+     - test fails (host RX scoreboard: frames lost and out of order)
+   * - ``vg_pwr_cgctl.v``: the STATS follow term ``gate_en[VG_GATE_TXQ_CORE] ||
+       gate_en[VG_GATE_TXMM] || gate_en[VG_GATE_TXFR] || gate_en[VG_GATE_RXMAC] || ...``
+       without ``gate_en[VG_GATE_TXFR] ||`` (TXFR enable no longer a follow term of STATS)
+     - ``pwr_gate_random_25g`` (seeds 1 to 4)
+     - none: the mutant survives
+     - the test passes; in these runs STATS was open whenever TXFR was, for its own or
+       another source's terms
+   * - ``vg_pwr_cgctl.v``: the STATS follow term without its last source:
+       ``gate_en[VG_GATE_RXCLS_CORE];``, ``1'b0;`` (RXCLS_CORE enable no longer a follow term
+       of STATS)
+     - ``pwr_gate_random_25g`` (seeds 1 to 3)
+     - ``f_stats`` (11,237,420,000; 1,095 times; seed 3 also, seed 2 none)
+     - the test's own checks pass; no classifier record met a stopped STATS (``a_st_rxc``
+       did not fire)
+   * - ``vg_pwr_cgctl.v``: ``wake_w[VG_GATE_RXMAC] = ra_rx_sof_wake || rxw_q ||
+       rb_wake[VG_GATE_RXMAC];``, ``wake_w[VG_GATE_RXMAC] = rb_wake[VG_GATE_RXMAC];`` (no RX
+       start-of-frame wake and no wake hold: a wake term, not a follow term)
+     - ``pwr_wake_rx_25g``
+     - ``a_ra_frame_word`` (13,802,540,000; every one of the 7,407 frame words)
+     - test fails (no frame reaches the host)
+   * - ``rtl/txmm/vg_txmm.v``: ``assign txmm_exp_ready = !full[L_EXP] && pwr_run_txmm;``,
+       ``assign txmm_exp_ready = !full[L_EXP];`` (run mask removed)
+     - ``pwr_gate_random_25g``
+     - ``a_exp_word`` (2,305,580,000: word taken with TXQ_CORE 1, TXMM 0, TSEL 1; 8
+       times), then ``vg_if_mmctl_sva`` ``a_exp_done_pending``
+     - test fails (line scoreboard: frames out of order, traffic not drained)
+   * - ``rtl/txfr/vg_txfr.v``, idle rule (a fault of another kind, to reach the framer's
+       properties): ``out_idle && hold_idle && fc_quiet && !sw_send && ...``, ``hold_idle &&
+       fc_quiet && !sw_send && ...`` (output register no longer looked at)
+     - ``pwr_gate_random_25g`` (seeds 1 to 3)
+     - none: the mutant survives
+     - the test passes; not analysed further
+   * - ``vg_txfr.v``, idle rule: ``!txfr_st_valid && !ts_req_w && !ts_end_w;``, ``1'b1;``
+       (event and timestamp pulses no longer looked at)
+     - ``pwr_gate_random_25g`` (seeds 1 to 3)
+     - none: the mutant survives
+     - the test passes; not analysed further
+
+Shown to fire: ``f_tsel_txq_core``, ``f_txmm_tsel``, ``f_txmm_txfr``, ``f_rxmac_rxcls_core``,
+``f_stats``, ``a_exp_word``, ``a_rxm_word``, ``a_ra_frame_word``. Not shown to fire by a
+mutant: ``a_pre_grant``, ``a_pre_word``, ``a_pre_drop``, ``a_pre_done``, ``a_verify_rx``,
+``a_respond_rx`` and ``f_rxmac_txmm`` (no power test uses the preemptable MAC or sets
+``MERGE_EN``); ``a_fc_word`` and the four ``a_irq_*`` properties (no power test has a MAC
+control frame or one of those interrupt events; a mutant of ``txmm_fc_ready``'s mask was
+planned and not run for that reason); ``a_exp_grant``, ``a_exp_drop``, ``a_exp_done``,
+``a_mpkt_word``, ``a_xgmii_tx_idle``, ``a_tx_ts_req``, ``a_tx_ts_end``,
+``a_rx_ts_take`` and the six ``a_st_*`` properties (the follow-term mutants above left every
+such pulse and word inside a running cycle of both ends, the two idle-rule faults of the
+framer survived, and no mutant of their masks was run). A run mask on a one-cycle pulse or a
+valid that the unit's idle rule makes redundant (the unit never stops with that output high;
+the unit pages give that argument with each such mask) cannot be shown missing by these
+properties; no such mask fault was run, and none is claimed equivalent.
+
 Not checked by these tests: quiesce while ``dft_cg_test_en`` is high (the power page does not
 say whether a forced-open gate counts as closed for accept); the jabber length itself in a
 drain (the BOUND receive is an oversize frame below ``JABBER_LEN``); wake terms that no
 external stimulus can isolate (``tsel_tx_wake`` on a gate state change of the gate control
-list, the TXFR refresh wake, ``rxm_verify_rx``) other than through the traffic; the internal
-ready and valid masks other than on the host streams and the register bus; the sensor port in
-the deny and race tests; a reset during a quiesce.
+list, the TXFR refresh wake, ``rxm_verify_rx``) other than through the traffic; each internal
+ready and valid mask on its own (``vg_pwr_hs_sva`` checks the transfers and pulses, so a mask
+that the unit's idle rule makes redundant, because the unit never stops with that output high,
+is not seen missing); the sensor port in the deny and race tests; a reset during a quiesce.
 
 Found by these tests and fixed in the design: STATS stopped 77 to 80 core cycles after idle
 (the wake terms chained four holds; enable terms of other gates now hold a gate open without
@@ -1382,7 +1619,7 @@ test compiles follows from its file list:
   ``vg_if_ra_sva``, ``vg_if_rxm_sva``, ``vg_if_axis_tx_sva``, ``vg_if_axis_rx_sva``,
   ``vg_if_rb_win_sva``, ``vg_if_rb_bridge_sva``; properties in ``dv/sva/if/README.rst``).
   The same builds compile the power checkers of ``dv/sva/pwr_bind.sv`` (``vg_pwr_gate_sva``,
-  ``vg_pwr_q_sva``, ``vg_pwr_xfer_sva``; "Power").
+  ``vg_pwr_q_sva``, ``vg_pwr_xfer_sva``, ``vg_pwr_hs_sva``; "Power").
 * ``dv_agents_selftest``: no design, no checker.
 
 Cover points

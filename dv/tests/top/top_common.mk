@@ -18,5 +18,5 @@ VG_IF_SVA_FILES = dv/sva/if/vg_if_txq_ctx_sva.sv dv/sva/if/vg_if_tsel_grant_sva.
   dv/sva/if/vg_if_axis_rx_sva.sv dv/sva/if/vg_if_rb_win_sva.sv \
   dv/sva/if/vg_if_rb_bridge_sva.sv dv/sva/if/if_bind.sv \
   dv/sva/if/vg_if_mmctl_sva.sv dv/sva/if/vg_if_fcsrc_sva.sv dv/sva/if/mm_bind.sv
-VG_TOP_TB_FILES += dv/agents/vg_pwr_if.sv dv/sva/vg_pwr_gate_sva.sv dv/sva/vg_pwr_q_sva.sv dv/sva/vg_pwr_xfer_sva.sv dv/sva/pwr_bind.sv
+VG_TOP_TB_FILES += dv/agents/vg_pwr_if.sv dv/sva/vg_pwr_gate_sva.sv dv/sva/vg_pwr_q_sva.sv dv/sva/vg_pwr_xfer_sva.sv dv/sva/vg_pwr_hs_sva.sv dv/sva/pwr_bind.sv
 VG_TOP_TB_ARGS = --timescale 1ps/1fs -Idv/coverage -Idv/tests/top -LDFLAGS -lz
