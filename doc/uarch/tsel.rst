@@ -479,8 +479,9 @@ ConfigChange, counter clears        one-cycle strobes of a register write, ANDed
                                     ``pwr_run_tsel``: counted once even if the gated clock
                                     stops with the strobe high
 list access request (``sw_req``)    a level held until ``sw_done``, ANDed with
-                                    ``pwr_run_tsel``; the window is not idle while it is high,
-                                    so ``sw_done`` (one cycle) always meets a gated edge
+                                    ``pwr_run_tsel``; the window is not idle while it is high
+                                    or while an access is posted for it (``regs_busy``), so
+                                    ``sw_done`` (one cycle) always meets a gated edge
 gate states, hold request, status,  levels of the ungated registers, read by the gated part
 look-ahead, times (``e``,           whenever it runs
 ``to_nxt``)
@@ -513,7 +514,22 @@ these held:
   closed (the credit is frozen) or nothing waiting with a credit of zero. A credit that would
   change (a shaper recovering a negative credit, or a positive credit going to zero) keeps the
   selector not idle, so credits freeze while stopped only when at rest;
-* no register access (``rb_req_tsel``) and no list access pending (``sw_req``).
+* no register access (``rb_req_tsel``), no list access posted and not yet started
+  (``regs_busy`` of the window: a posted list write or read-buffer refresh) and none in
+  progress (``sw_req``).
+
+The posted term closes a gap. The window posts a list write (a write of ``GCL_ACC_CMD.WRITE``)
+or a buffer refresh (a write of ``GCL_ACC_ADDR``, or the end of a list write) at the edge that
+ends the access or the write, and raises ``sw_req`` one edge later. Without the term, for an
+access in cycle t the flag would read 1 in cycle t + 2 (``sw_req`` is high from t + 2, and
+``tsel_idle`` is one edge late); with a hold of 0, or in DRAIN and QUIESCED where the hold is
+skipped while register accesses are still served, TSEL would have no edge at the end of t + 3.
+A list write granted at t + 2 ends with ``sw_done`` at t + 3, which the stopped window would
+miss: it holds ``sw_req`` high and the list module writes the same entry again (into the bank
+that has just become operational, if a switch falls in those cycles). With the term, the flag
+input is 0 in every cycle from the access to the cycle of the last ``sw_done`` of the accesses
+it posted (a list write is followed by its refresh, posted in the cycle of its ``sw_done``):
+each of those cycles has the access, a posted access or ``sw_req``.
 
 A queued frame whose class cannot start (gate closed, paused, transmit disabled, quiesce stop)
 does not keep the selector open; the wake term reopens it when it can.

@@ -146,6 +146,7 @@ module vg_tsel #(
   wire                  clr_late;
   wire                  rb_ack_w;
   wire                  oper_bank;
+  wire                  regs_busy;
 
   vg_tsel_regs #(
     .NUM_CLASSES(NC),
@@ -188,6 +189,7 @@ module vg_tsel #(
     .sw_wdata        (sw_wdata),
     .sw_done         (sw_done),
     .sw_rdata        (sw_rdata),
+    .busy            (regs_busy),
     .st_eligible     (elig),
     .st_nonempty     (txq_q_nonempty),
     .st_gates        (gates_now),
@@ -537,10 +539,13 @@ module vg_tsel #(
 
   // ---------------------------------------------------------------------------------------
   // Idle (doc/uarch/tsel.rst, "Power"): no grant decided or outstanding, no frame granted and
-  // not finished in either context, every shaper at rest, no register or list access.
+  // not finished in either context, every shaper at rest, no register or list access. The
+  // window posts a list access one cycle before it raises sw_req (regs_busy): without that
+  // term the flag would rise for one cycle in between, and with no hold the gate could close
+  // while sw_done is due, so that the list module would repeat the access.
   // ---------------------------------------------------------------------------------------
   wire idle_d = !grant_exp_d && !grant_pre_d && !exp_grant_q && !pre_grant_q && !txq_exp_busy &&
-      !txq_pre_busy && !any_exp && !any_pre && cbs_rest && !rb_req_tsel && !sw_req;
+      !txq_pre_busy && !any_exp && !any_pre && cbs_rest && !rb_req_tsel && !regs_busy && !sw_req;
 
   always @(posedge clk_core or negedge dp_rst_core_n) begin
     if (!dp_rst_core_n) begin

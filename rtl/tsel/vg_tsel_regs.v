@@ -9,6 +9,8 @@
 // operational bank, pending change) answer with rb_err and change nothing.
 // Latency: rb_ack one cycle after rb_req; a list access completes within VG_TSEL_SW_WAIT + 3
 // cycles. Handshakes: core register bus, one access at a time; sw_req held until sw_done.
+// Power: busy is 1 while a list write or a buffer refresh is posted and not yet started (the
+// cycle between the access, or the end of a list write, and sw_req), for the idle flag.
 // Parameters: NUM_CLASSES 2 to 8, GCL_ENTRIES 8 to 256 (power of two), NUM_CBS 1 to 4.
 module vg_tsel_regs #(
   parameter integer NUM_CLASSES = 8,
@@ -55,6 +57,8 @@ module vg_tsel_regs #(
   output wire [                  127:0] sw_wdata,
   input  wire                           sw_done,
   input  wire [                  127:0] sw_rdata,
+  // A list access is posted and not yet started (power idle term)
+  output wire                           busy,
   // Status in
   input  wire [        NUM_CLASSES-1:0] st_eligible,
   input  wire [        NUM_CLASSES-1:0] st_nonempty,
@@ -328,6 +332,7 @@ module vg_tsel_regs #(
   end
 
   assign sw_wdata = sw_wdata_q;
+  assign busy     = wr_pend_q || rd_pend_q;
 
   reg [31:0] list_rd;
 
