@@ -65,6 +65,10 @@ txmm_preempt_active               out  1      register: ``MERGE_EN`` and verify 
                                               DISABLED
 txmm_hold_active                  out  1      register: a hold is in effect and no preemptable
                                               mPacket is in the merge
+txmm_cfg_hold                     out  1      register level ``TXMM_CTRL.HOLD``: the software
+                                              hold ("Hold and release", "Clock gating")
+txmm_merge_en                     out  1      register level ``TXMM_CTRL.MERGE_EN`` ("Clock
+                                              gating")
 txmm_exp_done                     out  1      register, one cycle per express frame: its eof word
                                               taken (or the frame ended by underrun)
 txmm_pre_done                     out  1      the same for the preemptable context (final
@@ -236,7 +240,9 @@ preemptable frame starts or resumes, and a frame in flight is cut at its first l
 mPacket in the merge (neither being loaded nor in the output register). Its rising edge is a
 ``VG_STM_HOLD`` event. When the request falls (release), the suspended frame resumes at the
 next boundary with no express frame ready. A hold while preemption is not active has no
-effect; the selector's guard band for that case uses ``txmm_preempt_active``.
+effect; the selector's guard band for that case uses ``txmm_preempt_active``. The hold request
+is ``tsel_hold_req || TXMM_CTRL.HOLD``; the register bit leaves the unit as the level
+``txmm_cfg_hold``, so that a unit outside the merge can form the same request.
 
 Verify and respond (``vg_txmm_verify``)
 ---------------------------------------
@@ -359,6 +365,17 @@ The whole unit runs on the TXMM gated clock (power page, "Clock gating").
   statistics pulse and no register access is pending. The state kept while the clock stops is
   then a fixed point; ``txmm_hold_active`` and ``txmm_preempt_active`` hold their values for
   tsel.
+* Levels for the wake terms of pwr: ``txmm_merge_en`` and ``txmm_cfg_hold`` are the
+  ``TXMM_CTRL.MERGE_EN`` and ``TXMM_CTRL.HOLD`` bits themselves (registers of the window, reset
+  by ``rst_core_n``). They hold while TXMM is closed and change only on a register write, which
+  runs TXMM, so they need no run mask. ``txmm_hold_active`` follows the hold request
+  ``tsel_hold_req || txmm_cfg_hold`` (while preemption is active and no preemptable mPacket is
+  in the merge): a wake term that compares the hold request with ``txmm_hold_active`` has to
+  take both sources, since with ``TXMM_CTRL.HOLD`` set and ``tsel_hold_req`` low
+  ``txmm_hold_active`` stays 1 and a compare with ``tsel_hold_req`` alone would keep TXMM open
+  for as long as the bit is set. The term ``txmm_preempt_active && ((tsel_hold_req ||
+  txmm_cfg_hold) != txmm_hold_active)`` is 0 once the hold or its release has taken effect,
+  whichever source it came from.
 * Run masks (``pwr_run_txmm``): ``txmm_exp_ready``, ``txmm_pre_ready``, ``txmm_fc_ready`` (to
   txq and txfr, other gates), ``txmm_valid`` (to the framer, another gate), ``txmm_irq_ev`` and
   ``txmm_rb_ack`` (to pwr, ungated). So a closed merge shows not-ready to every source and no

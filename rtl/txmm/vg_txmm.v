@@ -68,8 +68,10 @@ module vg_txmm #(
   input  wire                   rxm_respond_rx,
   output reg                    txmm_preempt_active,
   output reg                    txmm_hold_active,
-  // TXMM_CTRL.MERGE_EN (register level, held while the gate is closed): power wake terms
+  // TXMM_CTRL.MERGE_EN and TXMM_CTRL.HOLD (register levels, held while the gate is closed):
+  // power wake terms
   output wire                   txmm_merge_en,
+  output wire                   txmm_cfg_hold,
   output reg                    txmm_exp_done,
   output reg                    txmm_pre_done,
   output wire [            1:0] txmm_irq_ev,
@@ -279,6 +281,8 @@ module vg_txmm #(
   wire        exp_rdy = txq_exp_valid || (!empty[L_EXP] && h_sof[L_EXP]);
   wire        fc_rdy = txfr_fc_valid || (!empty[L_FC] && h_sof[L_FC]);
   assign txmm_merge_en = cfg_merge_en;
+  // The hold request is tsel_hold_req || TXMM_CTRL.HOLD: pwr compares it with txmm_hold_active.
+  assign txmm_cfg_hold = cfg_hold;
   wire       hold_eff = txmm_preempt_active && (tsel_hold_req || cfg_hold);
 
   // Boundary selection, in priority order.
