@@ -226,8 +226,23 @@ the input register of the time-stamp unit's record, on the free-running core clo
 * ``stats_idle`` (registered): no record presented by any source and none waiting in the
   input register, source and mask FIFOs of both directions empty, no update issued, no snapshot
   or clear in progress or commanded, no counter access pending and no register request or ack,
-  for ``VG_SST_IDLE_CYCLES`` (4) cycles in a row (the decoder, the emitters and the three-stage
-  read-modify-write pipes have then written their last update).
+  for ``VG_SST_IDLE_CYCLES`` (4) cycles in a row (the flag input is 1 in the fourth of them;
+  the three-stage read-modify-write pipes have then written their last update).
+* Why 4 quiet cycles cover every stage. The decoder and the emitters are covered by the quiet
+  condition itself (source and mask FIFOs empty, no update presented); what follows a cycle
+  that is not quiet is the pipe behind the issue. The last operation issues in the last cycle
+  that is not quiet (cycle L: an update presented, a software operation pending, a sweep
+  running). Its I stage loads at the end of L, its A stage at the end of L + 1, its W stage at
+  the end of L + 2, the RAM write and the write-forwarding register at the end of L + 3, and the
+  forwarding register's valid clears at the end of L + 4. The rule for the count: every stage
+  has loaded by the edge that ends the cycle in which the flag input is first 1 (the edges
+  after it, while the flag is seen and the hold runs, are not counted on). The quiet cycles are
+  L + 1 to L + 4, the flag input is 1 in L + 4 and ``stats_idle`` reads 1 in L + 5, so every
+  stage has loaded by the edge that ends the fourth quiet cycle and the state kept while the
+  clock stops is a fixed point. Three would leave the forwarding valid to the edge after the
+  rule's; a fifth would cover no further stage. A software operation keeps the window busy
+  until its answer (after its W stage), so its stages end no later than an update's. This is
+  by reading the logic only; no test measures the count.
 * Run masks (``pwr_run_stats``): ``stats_irq_ev`` (to pwr, ungated) and ``stats_rb_ack``.
 
 Registers

@@ -645,12 +645,29 @@ everything else, the register window included).
   load; the queue manager has no reload running or queued; both contexts hold no frame, no line
   in the prefetch FIFO or in flight and no page return; no grant, underrun drop or register
   access arrives, no interrupt event, statistics record or pending underrun record, no tail
-  pulse; the registered maximum length has settled; all of it for 3 cycles in a row, so that the
-  registers that follow others (occupancy and room flags, free count, cut-through admission
-  compare) have settled. The state kept while the clock stops is then a fixed point. Frames
+  pulse; the registered maximum length has settled; all of it for 3 cycles in a row
+  (``CORE_QUIET``: the flag input is 1 in the third of them), so that the registers that follow
+  others (occupancy and room flags, free count, cut-through admission compare) have settled.
+  The state kept while the clock stops is then a fixed point. Frames
   queued for a grant do not keep the unit open: ``txq_q_nonempty`` and ``txq_q_head_len`` are
   registers and hold; a grant comes only from an open selector, and TSEL open keeps TXQ_CORE
   open (wake table).
+* Why 3 quiet cycles cover every stage. A register that follows others is at most the third of
+  a chain whose first register loads at the edge that ends the last cycle that is not quiet
+  (cycle L); every event that starts a chain is itself a term of the quiet condition. The
+  chains: a page return (pending in a read context), a chain return or a spare refill
+  (free list not idle) loads the list count or the never-used count at the end of L, the free
+  count at the end of L + 1 and the cut-through admission compare (``ct_room_q``) at the end of
+  L + 2; a take (pending in the writer's event block for two cycles), a return or a drop loads
+  the occupancy at the end of L and the room flags at the end of L + 1; a register write of a
+  queue limit (a register access) loads the limit at the end of L and the room flags and the
+  owned-pages compare at the end of L + 1. The rule for the count: every stage has loaded by
+  the edge that ends the cycle in which the flag input is first 1 (the edges after it, while the
+  flag is seen and the hold runs, are not counted on). The quiet cycles are L + 1 to L + 3, the
+  flag input is 1 in L + 3 and ``txq_core_idle`` reads 1 in L + 4 (with a hold of 0 the gate
+  has its last edge at the end of L + 4); the last load of a chain is at the end of L + 2. Two
+  quiet cycles would meet the rule exactly; the third is margin, and a fourth would cover no
+  further stage. This is by reading the logic only; no test measures the count.
 * Run masks: ``s_axis_tx_tready`` with ``pwr_run_txq_host``; ``txq_X_valid`` (to the merge,
   another gate), ``txq_irq_ev`` (to pwr, ungated) and ``txq_rb_ack`` with ``pwr_run_txq_core``.
   ``txq_X_busy``, ``txq_q_nonempty`` and ``txq_q_head_len`` are levels and need none.

@@ -277,9 +277,13 @@ module vg_stats #(
 
   // ---------------------------------------------------------------------------------------
   // Idle flag: no record presented, both directions quiet, no register access or command in
-  // progress, for VG_SST_IDLE_CYCLES cycles in a row (the read-modify-write pipes, three
-  // stages, and the decoder have then written their last update).
+  // progress, for VG_SST_IDLE_CYCLES cycles in a row, the flag input 1 in the last of them
+  // (statistics page, "Clock gating"): the last operation issued before them has then passed
+  // the three stages of its read-modify-write pipe and the write-forwarding register.
+  // quiet_cnt_q counts the quiet cycles before the current one, up to IDLE_PRIOR.
   // ---------------------------------------------------------------------------------------
+  localparam [2:0] IDLE_PRIOR = VG_SST_IDLE_CYCLES - 3'd1;
+
   reg  [2:0] quiet_cnt_q;
   reg        idle_q;
   wire       quiet_w;
@@ -289,7 +293,7 @@ module vg_stats #(
       !snap_run_q && !clr_start_q && !cmd_snap_w && !cmd_clear_w && !txq_st_valid &&
       !txmm_st_valid && !txfr_st_valid && !tsu_st_valid && !tin_v_q && !rxm_st_valid &&
       !rxm_mm_st_valid && !rxc_st_valid;
-  assign idle_next = quiet_w && (quiet_cnt_q == VG_SST_IDLE_CYCLES);
+  assign idle_next = quiet_w && (quiet_cnt_q == IDLE_PRIOR);
 
   always @(posedge clk_core or negedge dp_rst_core_n) begin
     if (!dp_rst_core_n) begin
@@ -299,7 +303,7 @@ module vg_stats #(
       idle_q <= idle_next;
       if (!quiet_w) begin
         quiet_cnt_q <= 3'd0;
-      end else if (quiet_cnt_q != VG_SST_IDLE_CYCLES) begin
+      end else if (quiet_cnt_q != IDLE_PRIOR) begin
         quiet_cnt_q <= quiet_cnt_q + 3'd1;
       end
     end

@@ -123,9 +123,12 @@ module vg_txq #(
       VG_GW_TXQ_HFIFO_AW;
   localparam integer NC_M1 = NC - 1;
   localparam [2:0] CLASS_MAX = NC_M1[2:0];
-  // Quiet cycles of the core side before txq_core_idle rises: the occupancy counters, room
-  // flags, free count and cut-through admission compare lag an event by up to three edges.
+  // Quiet cycles in a row of the core side that raise txq_core_idle (the flag input is 1 in the
+  // last of them): the occupancy counters, room flags, free count and cut-through admission
+  // compare load at most two edges after the last cycle that is not quiet (TX queue page,
+  // "Clock gating"). CQ_PRIOR quiet cycles come before the one that sets the flag.
   localparam [1:0] CORE_QUIET = 2'd3;
+  localparam [1:0] CQ_PRIOR = CORE_QUIET - 2'd1;
 
   // Parameter checks: an unmet check instantiates a module that does not exist.
   generate
@@ -691,7 +694,7 @@ module vg_txq #(
       st_quiet && !tsel_exp_grant && !tsel_pre_grant && !txmm_exp_drop && !txmm_pre_drop &&
       !rb_req_txq && !rb_ack_w && (irq_ev_q == 2'b00) && !tail_ev_core && !txq_st_valid &&
       (max_pay_q == max_pay_next);
-  assign core_idle_next = core_quiet && (cq_cnt_q == CORE_QUIET);
+  assign core_idle_next = core_quiet && (cq_cnt_q == CQ_PRIOR);
 
   always @(posedge clk_core or negedge dp_rst_core_n) begin
     if (!dp_rst_core_n) begin
@@ -701,7 +704,7 @@ module vg_txq #(
       core_idle_q <= core_idle_next;
       if (!core_quiet) begin
         cq_cnt_q <= 2'd0;
-      end else if (cq_cnt_q != CORE_QUIET) begin
+      end else if (cq_cnt_q != CQ_PRIOR) begin
         cq_cnt_q <= cq_cnt_q + 2'd1;
       end
     end
