@@ -1,13 +1,25 @@
 #!/usr/bin/env bash
 # Build (once) and run one registered test on one seed.
-# Usage: dv/scripts/run_test.sh <test> <seed>
+# Usage: dv/scripts/run_test.sh <test> <seed>             build the bench if needed, then run
+#        dv/scripts/run_test.sh --build <test>            build the bench only (if needed)
+#        dv/scripts/run_test.sh --prebuilt <test> <seed>  run on the build that the --build step
+#                                                         of this make test left (run_all.sh)
 # Reads the test's make fragment through `make -s print-var`, builds with Verilator once per
-# bench (top module, files and arguments) into $VG_BUILD_DIR/obj_<hash>/ (default build/test),
-# so tests that share a bench share its build, and runs the test there; exits 0 only if the
-# log holds "TEST PASSED" and no failure.
+# bench (top module, files and arguments, blanks collapsed) into $VG_BUILD_DIR/obj_<hash>/
+# (default build/test), so tests that share a bench share its build, and runs the test there;
+# exits 0 only if the log holds "TEST PASSED" and no failure.
 set -u
-test="$1"
-seed="$2"
+mode=run
+case "${1:-}" in
+  --build) mode=build; shift ;;
+  --prebuilt) mode=prebuilt; shift ;;
+esac
+test="${1:-}"
+seed="${2:-}"
+if [ -z "$test" ] || { [ "$mode" != build ] && [ -z "$seed" ]; }; then
+  echo "usage: run_test.sh [--build <test> | [--prebuilt] <test> <seed>]"
+  exit 2
+fi
 root="$(cd "$(dirname "$0")/../.." && pwd)"
 cd "$root" || exit 2
 top="$(make -s --no-print-directory print-var VAR="${test}_TOP")"
@@ -28,43 +40,100 @@ if [ -z "$top" ] || [ -z "$files" ]; then
   exit 2
 fi
 broot="${VG_BUILD_DIR:-build/test}"
-key="$(printf '%s\n' "$top" "$files" "$args" | sha1sum | cut -c1-12)"
+# The key: the words of the top module, files and arguments, so that blanks do not matter (the
+# shell splits them into the same Verilator arguments). run_all.sh groups tests the same way.
+read -r -a fwords <<< "$files"
+read -r -a awords <<< "$args"
+key="$(printf '%s\n' "$top" "${fwords[*]}" "${awords[*]}" | sha1sum | cut -c1-12)"
+# ccache, where installed, keeps the C++ objects that benches have in common (the Verilator
+# runtime, the DPI-C files) in $VG_BUILD_DIR/ccache; OBJCACHE= (empty) turns it off.
+# Depend mode: ccache reads the compiler's -MMD output instead of running the preprocessor.
+if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DEPEND="${CCACHE_DEPEND:-true}"
+  case "$broot" in
+    /*) export CCACHE_DIR="${CCACHE_DIR:-$broot/ccache}" ;;
+    *) export CCACHE_DIR="${CCACHE_DIR:-$root/$broot/ccache}" ;;
+  esac
+fi
 bdir="$broot/obj_${key}"
+bin="$bdir/obj/V${top}"
 mkdir -p "$bdir" "$broot/${test}"
-printf '%s\n%s\n%s\n' "$top" "$files" "$args" > "$bdir/bench.txt"
 lock="$bdir/.build.lock"
-(
-  flock 9
-  if [ ! -x "$bdir/obj/V${top}" ] || [ -n "$(find ${files//-f /} rtl dv -newer "$bdir/obj/V${top}" \
-      -name '*.*v*' 2>/dev/null | head -n 1)" ]; then
-    # shellcheck disable=SC2086
-    verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-      --x-initial unique --x-assign unique \
-      -Irtl/include -Idv -Idv/sva -Idv/agents -Idv/model -Idv/scoreboard -Idv/env \
-      --top-module "$top" -Mdir "$bdir/obj" -o "V${top}" -j 4 \
-      $args $files > "$bdir/build.log" 2>&1 \
-      || { tail -n 30 "$bdir/build.log"; exit 3; }
-    echo "build seconds $SECONDS" >> "$bdir/build.log"
+# cpu_mark: sets cpu_secs to the user plus system seconds of the finished child processes of
+# this shell (bash `times`, so called here and not in a subshell).
+cpu_mark() {
+  local f="$bdir/.times.$BASHPID"
+  times > "$f"
+  cpu_secs="$(awk 'NR == 2 { n = 0; for (i = 1; i <= 2; i++) { split($i, a, /[ms]/);
+    n += a[1] * 60 + a[2] } printf "%.1f\n", n }' "$f")"
+  rm -f "$f"
+}
+if [ "$mode" != prebuilt ]; then
+  (
+    flock 9
+    printf '%s\n%s\n%s\n' "$top" "$files" "$args" > "$bdir/bench.txt"
+    if [ ! -x "$bin" ] || [ -n "$(find ${files//-f /} rtl dv -newer "$bin" \
+        -name '*.*v*' 2>/dev/null | head -n 1)" ]; then
+      # A failed rebuild must not leave the old binary behind for a --prebuilt run.
+      rm -f "$bin"
+      t0=$SECONDS
+      cpu_mark
+      c0="$cpu_secs"
+      # C++ (see dv/tests/README.rst): -O1 for the fast-path code (Verilator's default is
+      # -Os), and the generated code compiled as one file (VM_PARALLEL_BUILDS=0), which takes
+      # less CPU time than the split files with their precompiled headers. Under run_all.sh
+      # the C++ build takes its jobs from the make job server (Verilator passes no -j then);
+      # -j 4 sets the threads of the Verilation itself.
+      # shellcheck disable=SC2086
+      verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+        --x-initial unique --x-assign unique \
+        -Irtl/include -Idv -Idv/sva -Idv/agents -Idv/model -Idv/scoreboard -Idv/env \
+        --top-module "$top" -Mdir "$bdir/obj" -o "V${top}" -j 4 \
+        -MAKEFLAGS "OPT_FAST=-O1 VM_PARALLEL_BUILDS=0" \
+        $args $files > "$bdir/build.log" 2>&1 \
+        || { tail -n 30 "$bdir/build.log"; rm -f "$bin"; exit 3; }
+      cpu_mark
+      awk -v s=$((SECONDS - t0)) -v a="$c0" -v b="$cpu_secs" \
+        'BEGIN { printf "build seconds %d, CPU seconds %.0f\n", s, b - a }' >> "$bdir/build.log"
+    fi
+  ) 9>"$lock"
+  rc=$?
+  if [ $rc -ne 0 ]; then
+    # A bench that does not build is a failure, known issue or not: the test could not run.
+    # The --build step of run_all.sh names the bench; each run of it then prints its FAIL line.
+    if [ "$mode" = build ]; then
+      echo "BUILD FAILED: bench of ${test} (see $bdir/build.log)"
+    else
+      echo "FAIL ${test} seed ${seed}: build error (see $bdir/build.log)"
+    fi
+    exit $rc
   fi
-) 9>"$lock"
-rc=$?
-if [ $rc -ne 0 ]; then
-  # A bench that does not build is a failure, known issue or not: the test could not run.
+  [ "$mode" = build ] && exit 0
+fi
+if [ ! -x "$bin" ]; then
   echo "FAIL ${test} seed ${seed}: build error (see $bdir/build.log)"
-  exit $rc
+  exit 3
 fi
 log="$broot/${test}/run_seed${seed}.log"
 t0=$SECONDS
+cpu_mark
+c0="$cpu_secs"
 # shellcheck disable=SC2086
-timeout 900 "$bdir/obj/V${top}" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+timeout 900 "$bin" +verilator+seed+"$seed" +verilator+rand+reset+2 \
   +seed="$seed" $plusargs > "$log" 2>&1
 rc=$?
 secs=$((SECONDS - t0))
-if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" && ! grep -q -E "TEST FAILED|%Error|Assertion failed" "$log"; then
+cpu_mark
+awk -v s="$secs" -v a="$c0" -v b="$cpu_secs" \
+  'BEGIN { printf "run seconds %d, CPU seconds %.0f\n", s, b - a }' >> "$log"
+if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" \
+    && ! grep -q -E "TEST FAILED|%Error|Assertion failed" "$log"; then
   echo "PASS ${test} seed ${seed} (${secs} s)"
   exit 0
 fi
 grep -m 5 -E "TEST FAILED|%Error|Assertion failed|ERROR" "$log"
+[ $rc -eq 124 ] && echo "wall-clock limit of 900 s reached"
 fail_line "rc ${rc}, log ${log}"
 [ -n "$known" ] && exit 0
 exit 1

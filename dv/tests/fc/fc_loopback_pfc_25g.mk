@@ -6,3 +6,4 @@ fc_loopback_pfc_25g_FILES       = $(FC_TB_FILES)
 fc_loopback_pfc_25g_ARGS        = $(FC_TB_ARGS) -GCFG=0
 fc_loopback_pfc_25g_PLUSARGS    = +TEST=fc_loopback_pfc_25g
 fc_loopback_pfc_25g_SEEDS       = 1 2
+fc_loopback_pfc_25g_COST        = 60

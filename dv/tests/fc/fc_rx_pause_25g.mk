@@ -7,3 +7,4 @@ fc_rx_pause_25g_FILES       = $(FC_TB_FILES)
 fc_rx_pause_25g_ARGS        = $(FC_TB_ARGS) -GCFG=0
 fc_rx_pause_25g_PLUSARGS    = +TEST=fc_rx_pause_25g
 fc_rx_pause_25g_SEEDS       = 1 2
+fc_rx_pause_25g_COST        = 21

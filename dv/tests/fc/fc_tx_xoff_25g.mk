@@ -8,3 +8,4 @@ fc_tx_xoff_25g_FILES       = $(FC_TB_FILES)
 fc_tx_xoff_25g_ARGS        = $(FC_TB_ARGS) -GCFG=0
 fc_tx_xoff_25g_PLUSARGS    = +TEST=fc_tx_xoff_25g
 fc_tx_xoff_25g_SEEDS       = 1 2
+fc_tx_xoff_25g_COST        = 25

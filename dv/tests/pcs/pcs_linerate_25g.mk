@@ -6,3 +6,4 @@ pcs_linerate_25g_FILES  = $(PCS_DV_FILES) -f rtl/pcs_tx/pcs_tx.f -f rtl/pcs_rx/p
   $(PCS_TX_SVA) $(PCS_RX_SVA) dv/tests/pcs/tb_pcs_linerate_25g.sv
 pcs_linerate_25g_ARGS   = $(PCS_DV_ARGS)
 pcs_linerate_25g_SEEDS  = 1 2 3
+pcs_linerate_25g_COST   = 4

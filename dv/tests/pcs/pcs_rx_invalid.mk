@@ -6,3 +6,4 @@ pcs_rx_invalid_FILES  = $(PCS_DV_FILES) -f rtl/pcs_rx/pcs_rx.f $(PCS_RX_SVA) \
   dv/tests/pcs/tb_pcs_rx_invalid.sv
 pcs_rx_invalid_ARGS   = $(PCS_DV_ARGS)
 pcs_rx_invalid_SEEDS  = 1 2 3
+pcs_rx_invalid_COST   = 1

@@ -7,3 +7,4 @@ preempt_mix_25g_FILES    = $(PRE_TB_FILES)
 preempt_mix_25g_ARGS     = $(PRE_TB_ARGS) -GCFG=0
 preempt_mix_25g_PLUSARGS = +TEST=preempt_mix_25g
 preempt_mix_25g_SEEDS    = 1 2
+preempt_mix_25g_COST     = 24

@@ -7,3 +7,4 @@ preempt_rx_errors_25g_FILES    = $(PRE_TB_FILES)
 preempt_rx_errors_25g_ARGS     = $(PRE_TB_ARGS) -GCFG=0
 preempt_rx_errors_25g_PLUSARGS = +TEST=preempt_rx_errors_25g
 preempt_rx_errors_25g_SEEDS    = 1 2
+preempt_rx_errors_25g_COST     = 11

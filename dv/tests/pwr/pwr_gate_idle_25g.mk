@@ -5,3 +5,4 @@ pwr_gate_idle_25g_FILES        = $(PWR_TB_FILES)
 pwr_gate_idle_25g_ARGS         = $(PWR_TB_ARGS) -GCFG=0
 pwr_gate_idle_25g_PLUSARGS     = +TEST=pwr_gate_idle_25g
 pwr_gate_idle_25g_SEEDS        = 1 2
+pwr_gate_idle_25g_COST = 3

@@ -5,3 +5,4 @@ pwr_wake_rx_10g_FILES        = $(PWR_TB_FILES)
 pwr_wake_rx_10g_ARGS         = $(PWR_TB_ARGS) -GCFG=0
 pwr_wake_rx_10g_PLUSARGS     = +TEST=pwr_wake_rx_10g
 pwr_wake_rx_10g_SEEDS        = 1
+pwr_wake_rx_10g_COST = 4

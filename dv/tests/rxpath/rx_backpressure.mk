@@ -7,3 +7,4 @@ rx_backpressure_FILES    = $(RXP_TB_FILES)
 rx_backpressure_ARGS     = $(RXP_TB_ARGS) -GCFG=0
 rx_backpressure_PLUSARGS = +TEST=rx_backpressure
 rx_backpressure_SEEDS    = 1 2
+rx_backpressure_COST     = 32

@@ -8,3 +8,4 @@ rx_errors_FILES    = $(RXP_TB_FILES)
 rx_errors_ARGS     = $(RXP_TB_ARGS) -GCFG=0
 rx_errors_PLUSARGS = +TEST=rx_errors
 rx_errors_SEEDS    = 1 2
+rx_errors_COST     = 35

@@ -8,3 +8,4 @@ rx_errors_10g_FILES    = $(RXP_TB_FILES)
 rx_errors_10g_ARGS     = $(RXP_TB_ARGS) -GCFG=0
 rx_errors_10g_PLUSARGS = +TEST=rx_errors +SPEED_10G
 rx_errors_10g_SEEDS    = 1 2
+rx_errors_10g_COST     = 41

@@ -7,3 +7,4 @@ rx_filter_FILES    = $(RXP_TB_FILES)
 rx_filter_ARGS     = $(RXP_TB_ARGS) -GCFG=0
 rx_filter_PLUSARGS = +TEST=rx_filter
 rx_filter_SEEDS    = 1 2 3
+rx_filter_COST     = 16

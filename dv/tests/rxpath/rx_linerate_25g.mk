@@ -10,3 +10,4 @@ rx_linerate_25g_FILES    = $(RXP_TB_FILES)
 rx_linerate_25g_ARGS     = $(RXP_TB_ARGS) -GCFG=0
 rx_linerate_25g_PLUSARGS = +TEST=rx_linerate_25g
 rx_linerate_25g_SEEDS    = 1
+rx_linerate_25g_COST     = 88

@@ -7,3 +7,4 @@ rx_ppm_FILES    = $(RXP_TB_FILES)
 rx_ppm_ARGS     = $(RXP_TB_ARGS) -GCFG=0
 rx_ppm_PLUSARGS = +TEST=rx_ppm
 rx_ppm_SEEDS    = 1
+rx_ppm_COST     = 122

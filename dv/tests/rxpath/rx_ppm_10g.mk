@@ -7,3 +7,4 @@ rx_ppm_10g_FILES    = $(RXP_TB_FILES)
 rx_ppm_10g_ARGS     = $(RXP_TB_ARGS) -GCFG=0
 rx_ppm_10g_PLUSARGS = +TEST=rx_ppm +SPEED_10G
 rx_ppm_10g_SEEDS    = 1
+rx_ppm_10g_COST     = 95

@@ -7,3 +7,4 @@ rx_sensor_10g_FILES    = $(RXP_TB_FILES)
 rx_sensor_10g_ARGS     = $(RXP_TB_ARGS) -GCFG=1
 rx_sensor_10g_PLUSARGS = +TEST=rx_sensor_10g
 rx_sensor_10g_SEEDS    = 1 2
+rx_sensor_10g_COST     = 30

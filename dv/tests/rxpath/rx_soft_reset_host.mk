@@ -9,3 +9,4 @@ rx_soft_reset_host_FILES    = $(RXP_TB_FILES)
 rx_soft_reset_host_ARGS     = $(RXP_TB_ARGS) -GCFG=0
 rx_soft_reset_host_PLUSARGS = +TEST=rx_soft_reset_host
 rx_soft_reset_host_SEEDS    = 1 2
+rx_soft_reset_host_COST     = 6

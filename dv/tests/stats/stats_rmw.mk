@@ -11,12 +11,14 @@ stats_rmw_TOP   := tb_stats_rmw
 stats_rmw_FILES := $(VG_STATS_UNIT_FILES) $(VG_STATS_SVA_FILES)
 stats_rmw_ARGS  := --timescale 1ps/1fs -Idv/model -GNUM_CLASSES=8
 stats_rmw_SEEDS := 1 2 3
+stats_rmw_COST  := 1
 # The same with two classes (the sensor-port configuration).
 TESTS += stats_rmw_2cls
 stats_rmw_2cls_TOP   := tb_stats_rmw
 stats_rmw_2cls_FILES := $(VG_STATS_UNIT_FILES) $(VG_STATS_SVA_FILES)
 stats_rmw_2cls_ARGS  := --timescale 1ps/1fs -Idv/model -GNUM_CLASSES=2
 stats_rmw_2cls_SEEDS := 1
+stats_rmw_2cls_COST  := 1
 # Beyond the page's event rates on purpose (+OVERRATE): every source bursts records in
 # consecutive cycles; lost events must be reported by STATUS.OVERFLOW and STATS_OVF_COUNT.
 # Built without the statistics checkers, whose source-FIFO overflow assertion fires there.
@@ -26,3 +28,4 @@ stats_overrate_FILES    := $(VG_STATS_UNIT_FILES)
 stats_overrate_ARGS     := --timescale 1ps/1fs -Idv/model -GNUM_CLASSES=8
 stats_overrate_PLUSARGS := +OVERRATE
 stats_overrate_SEEDS    := 1
+stats_overrate_COST     := 1

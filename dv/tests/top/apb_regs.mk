@@ -5,3 +5,4 @@ apb_regs_FILES    = $(VG_TOP_TB_FILES)
 apb_regs_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0 
 apb_regs_PLUSARGS = +TEST=apb_regs 
 apb_regs_SEEDS    = 1
+apb_regs_COST     = 28

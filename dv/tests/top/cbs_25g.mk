@@ -5,3 +5,4 @@ cbs_25g_FILES    = $(VG_TOP_TB_FILES)
 cbs_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 cbs_25g_PLUSARGS = +TEST=cbs_25g
 cbs_25g_SEEDS    = 1
+cbs_25g_COST     = 119

@@ -6,3 +6,4 @@ dv_agents_selftest_FILES := dv/env/vg_dv_pkg.sv dv/agents/vg_clk_if.sv dv/agents
   dv/tests/top/tb_vg_agents.sv dv/model/vg_crc_dpi.c
 dv_agents_selftest_ARGS  := --timescale 1ps/1fs -Idv/coverage -LDFLAGS -lz
 dv_agents_selftest_SEEDS := 1 2 3
+dv_agents_selftest_COST  := 1

@@ -5,3 +5,4 @@ dw64_loopback_10g_FILES    = $(VG_TOP_TB_FILES)
 dw64_loopback_10g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=2 -GHOST_DW=64
 dw64_loopback_10g_PLUSARGS = +TEST=loopback_10g 
 dw64_loopback_10g_SEEDS    = 1
+dw64_loopback_10g_COST     = 10

@@ -5,3 +5,4 @@ frame_sets_10g_FILES    = $(VG_TOP_TB_FILES)
 frame_sets_10g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 frame_sets_10g_PLUSARGS = +TEST=frame_sets_10g
 frame_sets_10g_SEEDS    = 1
+frame_sets_10g_COST     = 2

@@ -5,3 +5,4 @@ loopback_10g_ppm_FILES    = $(VG_TOP_TB_FILES)
 loopback_10g_ppm_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0 
 loopback_10g_ppm_PLUSARGS = +TEST=loopback_10g +PMA_PPM_RANDOM
 loopback_10g_ppm_SEEDS    = 1 2
+loopback_10g_ppm_COST     = 12

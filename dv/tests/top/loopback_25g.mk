@@ -5,3 +5,4 @@ loopback_25g_FILES    = $(VG_TOP_TB_FILES)
 loopback_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0 
 loopback_25g_PLUSARGS = +TEST=loopback_25g 
 loopback_25g_SEEDS    = 1 2
+loopback_25g_COST     = 9

@@ -5,3 +5,4 @@ loopback_linerate_FILES    = $(VG_TOP_TB_FILES)
 loopback_linerate_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0 
 loopback_linerate_PLUSARGS = +TEST=loopback_linerate +N_FRAMES=300
 loopback_linerate_SEEDS    = 1
+loopback_linerate_COST     = 11

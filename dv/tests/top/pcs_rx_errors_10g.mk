@@ -5,3 +5,4 @@ pcs_rx_errors_10g_FILES    = $(VG_TOP_TB_FILES)
 pcs_rx_errors_10g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 pcs_rx_errors_10g_PLUSARGS = +TEST=pcs_rx_errors_10g
 pcs_rx_errors_10g_SEEDS    = 1
+pcs_rx_errors_10g_COST     = 28

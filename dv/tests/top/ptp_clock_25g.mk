@@ -6,3 +6,4 @@ ptp_clock_25g_FILES    = $(VG_TOP_TB_FILES)
 ptp_clock_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 ptp_clock_25g_PLUSARGS = +TEST=ptp_clock_25g
 ptp_clock_25g_SEEDS    = 1 2
+ptp_clock_25g_COST     = 10

@@ -6,3 +6,4 @@ ptp_ts_25g_FILES    = $(VG_TOP_TB_FILES)
 ptp_ts_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 ptp_ts_25g_PLUSARGS = +TEST=ptp_ts_25g +PMA_PPM=100
 ptp_ts_25g_SEEDS    = 1
+ptp_ts_25g_COST     = 63

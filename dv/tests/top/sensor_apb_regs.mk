@@ -5,3 +5,4 @@ sensor_apb_regs_FILES    = $(VG_TOP_TB_FILES)
 sensor_apb_regs_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=1 
 sensor_apb_regs_PLUSARGS = +TEST=apb_regs 
 sensor_apb_regs_SEEDS    = 1
+sensor_apb_regs_COST     = 19

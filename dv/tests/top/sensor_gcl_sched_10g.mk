@@ -5,3 +5,4 @@ sensor_gcl_sched_10g_FILES    = $(VG_TOP_TB_FILES)
 sensor_gcl_sched_10g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=1
 sensor_gcl_sched_10g_PLUSARGS = +TEST=gcl_sched_10g
 sensor_gcl_sched_10g_SEEDS    = 1 2
+sensor_gcl_sched_10g_COST     = 16

@@ -6,3 +6,4 @@ sensor_ptp_ts_10g_FILES    = $(VG_TOP_TB_FILES)
 sensor_ptp_ts_10g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=1
 sensor_ptp_ts_10g_PLUSARGS = +TEST=ptp_ts_10g +PMA_PPM=100
 sensor_ptp_ts_10g_SEEDS    = 1
+sensor_ptp_ts_10g_COST     = 70

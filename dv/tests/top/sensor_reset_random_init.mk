@@ -5,3 +5,4 @@ sensor_reset_random_init_FILES    = $(VG_TOP_TB_FILES)
 sensor_reset_random_init_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=1 
 sensor_reset_random_init_PLUSARGS = +TEST=reset_random_init 
 sensor_reset_random_init_SEEDS    = 1
+sensor_reset_random_init_COST     = 3

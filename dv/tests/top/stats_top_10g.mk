@@ -5,3 +5,4 @@ stats_top_10g_FILES    = $(VG_TOP_TB_FILES)
 stats_top_10g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 stats_top_10g_PLUSARGS = +TEST=stats_top_10g
 stats_top_10g_SEEDS    = 1
+stats_top_10g_COST     = 7

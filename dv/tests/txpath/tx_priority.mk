@@ -6,3 +6,4 @@ tx_priority_FILES    = $(VG_TXP_TB_FILES)
 tx_priority_ARGS     = $(VG_TXP_TB_ARGS) -GCFG=0
 tx_priority_PLUSARGS = +TEST=tx_priority 
 tx_priority_SEEDS    = 1 2 3
+tx_priority_COST     = 4
