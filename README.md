@@ -97,7 +97,7 @@ Built and exercised by the tests named in the results table:
 The test command (what `.ci/run` calls after installing its packages):
 
 ```
-make lint test elab
+make lint test elab formal
 ```
 
 - `make lint`: Verilator `-Wall` and slang on both configurations (waivers with reasons in
@@ -108,6 +108,9 @@ make lint test elab
   `make list-tests` lists them.
 - `make elab`: Yosys (`read_slang`) elaborates both configurations and fails on any latch,
   combinational loop, undriven or multiply driven net.
+- `make formal`: every SymbiYosys task in `dv/formal` (FIFO, skid buffer, one clock-gate enable
+  register, the quiesce sequencer; `dv/formal/README.rst`), task by task; an undecided proof
+  fails. Closes with `N passed, N failed`.
 
 Outside CI (each fails when it cannot run; see `syn/README.rst` and `doc/testplan.rst`):
 
@@ -118,7 +121,7 @@ Outside CI (each fails when it cannot run; see `syn/README.rst` and `doc/testpla
   corner on the synthesized netlist.
 - `make pnr`: the OpenROAD flow on the sensor-port configuration.
 
-Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, Python 3 with docutils and Scapy,
+Tools: Verilator 5.052, slang, Verible, Yosys with read_slang, SymbiYosys, Python 3 with docutils and Scapy,
 zlib. `.ci/run` installs the Debian and PyPI packages; the EDA tools come with the machine.
 
 ## Measured results
@@ -135,7 +138,7 @@ machine that ran both syntheses at the same time).
 | TX and RX at once through the SerDes loopback | `tx_line_avg_ipg` 12.000 octets, `tx_line_utilization` 100.0 %, host RX 24.11 Gb/s | full line rate both ways | `make test-loopback_linerate` |
 | PCS blocks per block slot at 25G, TX and RX | 1.00000 / 1.00000 (seeds 1-3) | 1 | `make test-pcs_linerate_25g` |
 | Cut-through express latency, first beat to first 66-bit block at the PMA interface, at the reset settings (`TXQ_CT_THRESH` = one buffer line) | max 28.96 / 29.17 / 29.23, min 27.39, avg 28.20 to 28.47 core cycles (3 seeds) | at most 32 core cycles | `make test-tx_ct_latency` |
-| Express start while a 1518-octet preemptable frame is on the line, every word offset of the preemptable frame (store-and-forward express, `ADD_FRAG_SIZE` 0) | `preempt_express_latency_cycles` min 27.2, avg 30.5, max 38.0 core cycles (one of 191 offsets not reached by the sweep: known issue) | within 40 core cycles | `make test-preempt_latency_25g` |
+| Express start while a 1518-octet preemptable frame is on the line, every word offset of the preemptable frame (store-and-forward express, `ADD_FRAG_SIZE` 0) | `preempt_express_latency_cycles` min 27.3, avg 30.6, max 38.8 core cycles; `preempt_offsets_reached` 191/191 (seed 1) | within 40 core cycles | `make test-preempt_latency_25g` |
 | TX two-step timestamps against the SerDes model, all 32 gearbox phases, 100 ppm | 25G 0.683, 10G 0.685, sensor port 10G 0.686 core cycles worst; completions 0.676 / 0.611 | within one core cycle | `make test-ptp_ts_25g`, `make test-ptp_ts_10g`, `make test-sensor_ptp_ts_10g`, `make test-ptp_cpl_25g` |
 | RX timestamps against the SerDes model, all 66 bit offsets and 64 RX word phases, 100 ppm | 25G 0.660, 10G 0.685, sensor port 10G 0.665 core cycles worst | within one core cycle | the same |
 | One-step correctionField update, the same frame's completion and zlib FCS | 25G 0.830 / 0.984 (seeds 1, 2), 10G 0.776 core cycles worst; every update equal to its completion | within one core cycle | `make test-ptp_onestep_25g`, `make test-ptp_onestep_10g` |
@@ -155,19 +158,7 @@ machine that ran both syntheses at the same time).
 Tests that fail, listed as known issues (`<test>_KNOWN_ISSUE` in their make fragments; `make
 test` prints them as KNOWN and does not count them as failed):
 
-- `pwr_quiesce_25g` (seeds 1, 2): in an idle gap after a quiesce round the merge and the RX
-  classifier core side (and the gates that follow them: selector, framer, TX queue core side,
-  RX classifier host side, statistics) stay open for 460 to 1130 cycles against the 64-cycle
-  gating target; the cause is not found. Accept, the stops, the resume and the data checks
-  pass.
-- `sensor_pwr_quiesce_10g`: in the same test on the sensor port the RX classifier host side
-  closes 93 to 95 core cycles after idle (its hold counts host cycles, after the core side's
-  hold, the crossing and its stretch), against 64; `sensor_pwr_gate_idle_10g` measures 29.
-- `preempt_latency_25g`: the sweep does not reach word offset 155 of 191. The express TLAST
-  falls on `clk_host` edges and is aimed from a calibrated preemptable start, while the start
-  moves with the free-running PMA clock phase, so its retries land on the same host cycles;
-  the test must aim from the observed start block. The latency itself is met at every offset
-  reached (max 38.0 of 40).
+None at present.
 
 Misses, weaknesses and limits found by the tests, by review and by reasoning:
 
