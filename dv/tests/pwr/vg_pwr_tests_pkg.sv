@@ -20,6 +20,21 @@ package vg_top_tests_pkg;
   `include "vg_pwr_test_wake_mon.svh"
   `include "vg_pwr_test_wake.svh"
 `endif
+`ifdef VG_PWR_MIX
+  // Mixed test with preemption and flow control: it runs on the flow-control test base and its
+  // link partner files (dv/tests/fc, dv/tests/rxpath), compiled only by its fragments, which
+  // define VG_PWR_MIX and add those folders to the include path.
+  `include "vg_fc_model.svh"
+  `include "vg_pause_checker.svh"
+  `include "vg_fc_gen_checker.svh"
+  `include "vg_rxp_framer.svh"
+  `include "vg_rxp_partner.svh"
+  `include "vg_rxp_test_base.svh"
+  `include "vg_fc_partner.svh"
+  `include "vg_fc_test_base.svh"
+  `include "vg_fc_test_loopback.svh"
+  `include "vg_pwr_test_mix.svh"
+`endif
 
   function automatic vg_test_base make_test(string name, vg_env env);
     vg_pwr_test_gate    t_g;
@@ -35,6 +50,19 @@ package vg_top_tests_pkg;
       "pwr_wake_margin_10g": begin
         t_w = new(name, env, 1'b0);
         return t_w;
+      end
+      default: ;
+    endcase
+`endif
+`ifdef VG_PWR_MIX
+    case (name)
+      "pwr_mix_25g": begin
+        vg_pwr_test_mix t_m = new(env, name, 1'b1);
+        return t_m;
+      end
+      "pwr_mix_10g": begin
+        vg_pwr_test_mix t_m = new(env, name, 1'b0);
+        return t_m;
       end
       default: ;
     endcase
