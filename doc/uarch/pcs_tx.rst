@@ -96,7 +96,8 @@ control state has the asynchronous reset and datapath registers load only with t
 zero, are reset).
 
 Every stage holds only logic that needs the cycle: the internal XGMII word comes from the
-framer's output register, so the encoder classifies it without an input register of its own;
+framer's output register through one select level (the framer's fault stage, TX framer page),
+so the encoder classifies it without an input register of its own;
 the block of S2 is written into the FIFO array, which is its register; the FIFO's output
 register feeds the read decision. Logic depth per stage (about two 32-bit adds fit in a
 period): S0 8-bit compares per lane; S1 lane runs over eight lanes and the format and type
@@ -111,7 +112,8 @@ All core stages load on ``ptx_col_en`` only (each stage on its own registered co
 in lockstep with the TX line section; each stage has a valid bit that is low after the datapath
 reset, so the FIFO takes no block until the first word has passed all stages. ``txfr_xgd``,
 ``txfr_xgc`` and ``txfr_ts_mark`` are the framer's output register, which also loads on
-``ptx_col_en``: S0 takes them as they are, with no input register in front of it.
+``ptx_col_en``, through the one select level of the framer's fault stage: S0 takes them as they
+are, with no input register in front of it.
 
 * S0 classifies each lane: data; a control character with a 7-bit 10GBASE-R code (/I/, /E/ and
   the six reserved codes 0x1c, 0x3c, 0x7c, 0xbc, 0xdc, 0xf7, mapped per the "Control Code Table"

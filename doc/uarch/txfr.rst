@@ -7,12 +7,14 @@ PCS encoder. It takes the mPacket word stream of the merge, computes the CRC-32 
 context per MAC, pads short frames, appends the FCS (or the mCRC on a cut and on verify and
 respond mPackets), wraps each mPacket in preamble and SFD/SMD (six preamble octets, SMD-C and
 frag_count for a continuation), places /S/ on lane 0 or 4 with the deficit idle count, ends each
-mPacket with /T/ (or /E/ for an aborted frame) and sends idles, or remote-fault ordered sets,
-between frames. Beside the line it raises the timestamp request and end records for the
-time-stamp unit and applies the one-step correctionField update of Layer-2 PTP event messages
-before the CRC covers them, and its PAUSE/PFC generator offers MAC control frames to the merge
-from a register request and from the automatic flow-control levels of the RX classifier. It
-gives one statistics event per frame, which the statistics unit counts.
+mPacket with /T/ (or /E/ for an aborted frame) and sends idles between frames. A fault stage on
+the ungated core clock, at the framer's output, puts remote-fault ordered sets in place of idle
+words while the RS fault state asks for them (section "Fault reaction"). Beside the line it
+raises the timestamp request and end records for the time-stamp unit and applies the one-step
+correctionField update of Layer-2 PTP event messages before the CRC covers them, and its
+PAUSE/PFC generator offers MAC control frames to the merge from a register request and from the
+automatic flow-control levels of the RX classifier. It gives one statistics event per frame,
+which the statistics unit counts.
 
 Parameters
 ----------
@@ -33,12 +35,16 @@ Ports
 port                                  dir  width  meaning
 ====================================  ===  =====  ========================================================
 **clock and resets**
-clk_core                              in   1      core clock
+clk_core                              in   1      TXFR gated core clock (power page, "Clock gating")
+clk_core_aon                          in   1      ungated core clock: the fault stage only
 dp_rst_core_n                         in   1      datapath reset: pipeline, frame state, DIC,
                                                   timestamp state, flow-control generator state
 rst_core_n                            in   1      register reset: configuration registers
 pwr_run_txfr                          in   1      TXFR has a clock edge at the end of this cycle
 txfr_idle                             out  1      idle flag, registered ("Clock gating")
+txfr_fc_auto_en                       out  1      ``TXFR_FC_CTRL.AUTO_EN`` (a register on the TXFR
+                                                  clock: holds while closed); only while it is set
+                                                  does ``rxc_fc_xoff`` act in the framer
 **line section enable, from pcs_tx**
 ptx_col_en                            in   1      the line section advances (registered in pcs_tx)
 **mPacket stream from txmm**
@@ -79,12 +85,15 @@ txfr_ts_pmac                          out  1      with req or end: the frame's M
 txfr_ts_end                           out  1      one cycle: that MAC's timestamped frame has ended
 txfr_ts_status                        out  2      with end: ``VG_TXTS_ABORTED``, ``VG_TXTS_NOT_PTP`` bits
 **internal XGMII to pcs_tx**
-txfr_xgd                              out  64     data, registered, advances on ``ptx_col_en``
-txfr_xgc                              out  8      control, registered
+txfr_xgd                              out  64     data: the output register through the fault
+                                                  select (one gate level); advances on
+                                                  ``ptx_col_en``
+txfr_xgc                              out  8      control, likewise
 txfr_ts_mark                          out  1      this word carries the /S/ of a frame with a
                                                   timestamp command (two-step or one-step)
 **fault reaction, from rxra**
-ra_rs_tx                              in   2      ``VG_RS_TX_NORMAL``, ``_SEND_RF``, ``_SEND_IDLE``
+ra_rs_tx                              in   2      ``VG_RS_TX_NORMAL``, ``_SEND_RF``, ``_SEND_IDLE``;
+                                                  registered in the fault stage (``clk_core_aon``)
 **statistics events**
 txfr_st_valid                         out  1      one cycle per frame, at its last word
 txfr_st_len                           out  14     octets DA to FCS (padding included)
@@ -106,10 +115,12 @@ Enable fan-out and the hold register
 ------------------------------------
 
 ``ptx_col_en`` is a register output of pcs_tx. Inside the framer it drives only the output
-register (``txfr_xgd``, ``txfr_xgc``, ``txfr_ts_mark``), the pause-quantum counter of the
+register (word, idle flag and ``txfr_ts_mark``), the pause-quantum counter of the
 flow-control generator, and five copies of itself one cycle later (``adv_*_q``, each a
 ``vg_txfr_en_flop`` instance), one per group of stages (slot scheduler with the PTP stage, CRC,
-token registers with the one-step update, RS formation, hold register and output select).
+token registers with the one-step update, RS formation, hold register and output select). In
+the fault stage (``clk_core_aon``) it drives the word's fault-state register and a sixth copy
+(``adv_flt_q``) for that stage alone.
 Synthesis note: Yosys ``read_slang`` flattens the design by default and ``opt`` then merges the
 identical flops into one. The copies stay apart only if the synthesis script keeps
 ``vg_txfr_en_flop`` as its own module (``read_slang --best-effort-hierarchy`` and
@@ -139,13 +150,14 @@ Structure and pipeline
 ----------------------
 
 Modules: ``vg_txfr`` (top, token registers, hold register, output register),
-``vg_txfr_en_flop`` (one enable copy), ``vg_txfr_sched``
+``vg_txfr_en_flop`` (one enable copy), ``vg_txfr_fault`` (fault stage on ``clk_core_aon``:
+registered RS state, word substitution), ``vg_txfr_sched``
 (S0: slot scheduler, padding, DIC, statistics event), ``vg_txfr_crc`` (S1 and S2: CRC
 contexts, candidates, final-word selection, one-step CRC correction), ``vg_txfr_crc_step``
 (combinational CRC-32 over a fixed number of octets), ``vg_txfr_ptp`` (PTP stage: timestamp
 records, PTP event message recognition, the one-step add and its CRC correction term),
 ``vg_txfr_rs``
-(S3: FCS insertion, preamble, /T/, /E/, lane alignment, fault ordered sets, timestamp mark),
+(S3: FCS insertion, preamble, /T/, /E/, lane alignment, idle flag, timestamp mark),
 ``vg_txfr_fc`` (PAUSE/PFC generator), ``vg_txfr_regs`` (register window).
 
 =====  ================================================================================
@@ -166,15 +178,19 @@ S2     final-word selection: the candidate of the word's octet count, registered
        register of S2 takes the one-step octets in place of the original correctionField.
 S3     RS formation, frame-relative word: preamble word, data, last word with FCS (or mCRC, or
        /E/ x4) and /T/, the spill word of an FCS/T past lane 7, idles. Then the lane
-       alignment (below), the remote-fault ordered set on an idle word and the timestamp mark.
-       The result goes to the output select (and the hold register).
+       alignment (below), the idle flag of the aligned word (all eight lanes /I/) and the
+       timestamp mark. The result goes to the output select (and the hold register).
 OUT    on ``ptx_col_en``: S3's word of this cycle when ``adv`` is high, else the hold
-       register, into ``txfr_xgd``/``txfr_xgc``/``txfr_ts_mark``.
+       register, into the output register (word, idle flag, ``txfr_ts_mark``).
+FLT    fault stage, ``clk_core_aon``, no register in the word path: the output register's
+       word, or two remote-fault ordered sets in place of an idle word (section "Fault
+       reaction"), on ``txfr_xgd``/``txfr_xgc``.
 =====  ================================================================================
 
 Latency: a merge word taken in the cycle after the n-th ``ptx_col_en`` (the cycle with
 ``txfr_ready`` high) is on ``txfr_xgd`` after the (n+4)-th ``ptx_col_en`` edge (S0, S1, S2, and
-S3 with the output select or the hold register) and is taken by the encoder at the (n+5)-th.
+S3 with the output select or the hold register; the fault stage adds no register) and is taken
+by the encoder at the (n+5)-th.
 Octets that a lane-4 start moves into the next word are one ``ptx_col_en`` later. The preamble
 word goes out one word before the first data word. Time stamping, the one-step update and the
 flow-control generator add no stage and no cycle to this path: the one-step octets replace the
@@ -197,10 +213,10 @@ merge word (or a padding word) is taken, one per slot, without a gap until the m
 word; then idle slots follow until the next start. ``txfr_ready`` is
 ``adv_q && (state_q == DATA)``: a function of framer registers only. The decision to start is
 taken in the idle slot at the earliest start position if the merge shows ``txmm_valid`` and
-``txmm_sop`` and ``ra_rs_tx`` is normal (registered); the sop word is taken in the following
-slot. ``txfr_ready`` is high only in a cycle that follows a ``ptx_col_en``, so the framer never
-needs a word more often than one per ``ptx_col_en``, and it never stalls the merge inside an
-mPacket.
+``txmm_sop`` and the RS state (``ra_rs_tx`` registered in the fault stage) is normal; the sop
+word is taken in the following slot. ``txfr_ready`` is high only in a cycle that follows a
+``ptx_col_en``, so the framer never needs a word more often than one per ``ptx_col_en``, and it
+never stalls the merge inside an mPacket.
 
 End position: the mPacket's last word (after padding) has k valid octets; with the frame's
 start lane s (0 or 4) the /T/ lies at octet e = s + k + 4 of the output word of the last data
@@ -315,11 +331,76 @@ stalled inside an mPacket.
 Fault reaction
 --------------
 
-``ra_rs_tx`` is registered. While it is not ``VG_RS_TX_NORMAL`` the scheduler starts no mPacket
-(a frame or fragment in progress runs to its end; the merge holds the rest). While it is
-``VG_RS_TX_SEND_RF``, every output word that is all idle becomes two remote-fault ordered sets
-(/Q/ with 0x02 in lane 3, in both columns); ``VG_RS_TX_SEND_IDLE`` sends idles. A word that
-carries a frame octet, /T/ or /S/ is never replaced.
+The RS fault reaction (IEEE 802.3 Clause 46, link fault signalling: send remote fault while
+local fault is received, idles while remote fault is received) is split so that it needs no
+edge of the TXFR clock:
+
+* Start gating, in the scheduler (TXFR clock). While the RS state is not ``VG_RS_TX_NORMAL``
+  the scheduler starts no mPacket; a frame or fragment in progress runs to its end and the
+  merge holds the rest. A start that the RS state prevents is a late start: the first mPacket
+  after the fault starts at lane 0 of a later slot and the deficit idle count restarts at zero
+  (sections "Slot scheduler and line rate" and "Deficit idle count").
+* Word substitution, in the fault stage ``vg_txfr_fault`` on ``clk_core_aon``, at the framer's
+  output. While the RS state of a word (below) is ``VG_RS_TX_SEND_RF`` and the word is all idle
+  (eight /I/, the idle flag registered beside the output register), ``txfr_xgd``/``txfr_xgc``
+  carry two remote-fault ordered sets in its place (``VG_TX_RF_WORD_D``/``_C``: /Q/ in lanes 0
+  and 4, 0x00, 0x00, 0x02 in lanes 1..3 and 5..7). In every other case, ``VG_RS_TX_SEND_IDLE``
+  included, the framer's word passes unchanged; between frames it is the idle word. A word
+  that carries a frame octet, /T/ or /S/ (a frame's last word, the spill word of an FCS or /T/
+  past lane 7, a lane-4 start word) is never replaced, so a change acts at a frame boundary and
+  never cuts a frame. ``txfr_ts_mark`` is never set on an idle word and passes unchanged.
+
+Registers of the fault stage (``clk_core_aon``, datapath reset):
+
+==============  ==========================================================================
+register        function
+==============  ==========================================================================
+rs_mode_q       ``ra_rs_tx``, loaded in every cycle (reset ``VG_RS_TX_NORMAL``): the RS
+                state. The scheduler reads it too, so the first edge of a reopened framer
+                sees the state of the cycle before, never one from before the close.
+adv_flt_q       ``ptx_col_en`` one cycle late (``vg_txfr_en_flop``): while the framer runs it
+                equals the framer's ``adv`` copies.
+hold_rf_q       on ``adv_flt_q``: ``rs_mode_q`` is send remote fault. The state of the word
+                that S3 makes in that cycle, which the hold register takes.
+word_rf_q       on ``ptx_col_en``: ``hold_rf_q`` when ``adv_flt_q`` is low, else ``rs_mode_q``
+                is send remote fault. The state of the word loaded into the output register in
+                the same edge (S3's word, or the hold register's).
+==============  ==========================================================================
+
+The RS state of a word is therefore the value ``rs_mode_q`` held in the ``adv`` cycle in which
+S3 made the word: the cycle of the ``ptx_col_en`` edge that loads it when ``adv`` is high in
+it, else the last ``adv`` cycle before (the word then came from the hold register). Before the
+hold register's first load after reset the output register takes the idle word and
+``hold_rf_q`` is at its reset value, so those words are sent as idles. Equivalently, with the
+framer running, ``txfr_xgd``/``txfr_xgc`` carry bit for bit the words that a substitution in S3
+itself would give: the aligned idle word replaced by the remote-fault word when ``rs_mode_q``
+of that cycle is send remote fault, before the hold register and the output register take it.
+A change of ``ra_rs_tx`` in cycle t is in ``rs_mode_q`` from cycle t+1; it acts on the first
+word that S3 makes from cycle t+1 on (in a cycle with ``adv`` and ``ptx_col_en``, at 25G
+nearly every cycle, the word loaded at the edge ending cycle t+1; otherwise the word made in
+the first ``adv`` cycle at or after t+1, loaded at the first ``ptx_col_en`` edge at or after
+that cycle), and on the scheduler's start decision in cycle t+1.
+
+Closed framer: the stage presents what a running framer would present. The framer closes only
+after ``txfr_idle`` (section "Clock gating"): no mPacket in progress, the S0 to S2 tokens idle,
+S3 emptied, the hold and output registers holding the idle word without a mark, no merge word.
+While it is closed its registers hold, so the output register presents the idle word with its
+idle flag set in every column. A running framer in the same state with no merge word makes
+idle slots, and its output register takes the idle word with the idle flag set at every
+``ptx_col_en``: the same words. A merge word is never taken while the framer is closed
+(``txfr_ready`` is masked); its mPacket starts once the framer runs, as a late start, and only
+while the RS state is normal. The fault stage runs on
+``clk_core_aon``: ``rs_mode_q``, ``adv_flt_q``, ``hold_rf_q`` and ``word_rf_q`` follow
+``ra_rs_tx`` and ``ptx_col_en`` in every cycle as they would beside a running framer, so
+``txfr_xgd``/``txfr_xgc`` carry the remote-fault word in every column while the RS state is send
+remote fault and the idle word otherwise, exactly as from a running framer between frames.
+
+Timing: the select is ``word_rf_q AND idle flag``, both registers, into a 2:1 select against a
+constant: one AND-OR (or OR-AND) cell per bit, no register, in front of the encoder's first
+stage, which classifies the lanes of ``txfr_xgd``/``txfr_xgc`` in the same cycle (PCS transmit
+page). The word's idle flag is compared in S3 on the aligned word and carried through the hold
+register and the output select, so no compare lies after the output register. The path has
+not been timed: ``make synth`` was not run on this tree.
 
 Timestamps
 ----------
@@ -553,10 +634,12 @@ behind it runs on: the line section keeps advancing (``ptx_col_en``) and the enc
   with the S0, S1 and S2 tokens idle, so S3, a lane-4 spill word included, has emptied into the
   hold and output registers; both of these hold the idle word without a timestamp mark; the
   PAUSE/PFC generator is quiet (no frame presented, no register request, no class announced
-  XOFF, ``rxc_fc_xoff`` settled); the fault reaction is normal (``ra_rs_tx`` and its
-  register); no merge word, register access, statistics event or timestamp pulse. So a closed
-  framer presents the idle word with no mark to the encoder in every column: the line carries
-  idles, never a half frame or a stale /S/ marker.
+  XOFF, ``rxc_fc_xoff`` settled); no merge word, register access, statistics event or
+  timestamp pulse. So a closed framer presents the idle word with no mark to the encoder in
+  every column: the line carries idles (or, through the fault stage, remote-fault ordered
+  sets), never a half frame or a stale /S/ marker. The flag has no term of the RS state: the
+  fault reaction runs on ``clk_core_aon`` (section "Fault reaction") and needs no TXFR clock
+  edge.
 * First edge after reopening: the output select and every stage load on a registered copy of
   ``ptx_col_en`` (``adv``), which holds the value of the last cycle before the clock stopped.
   Count the words the pipeline makes (one per ``adv``) against the words the output register
@@ -565,14 +648,21 @@ behind it runs on: the line section keeps advancing (``ptx_col_en``) and the enc
   closed interval the stale ``adv`` of the first cycle is the ``ptx_col_en`` of the last cycle
   before it, so the sum telescopes to the same ``1 - ptx_col_en(k)``: no word is lost or sent
   twice, and since every word in flight is idle, the first edges after reopening send idles
-  and the scheduler starts the next frame at its next start position. The slots that passed
+  and the scheduler starts the next frame at its next start position, if the RS state (the
+  fault stage's ``rs_mode_q``, current on the first edge) is normal. The slots that passed
   while closed only lengthen the gap (the deficit idle count then resets, as for any late
   frame).
 * Run masks (``pwr_run_txfr``): ``txfr_ready`` and ``txfr_fc_valid`` (to the merge),
   ``txfr_ts_req`` and ``txfr_ts_end`` (to the time-stamp unit, ungated) and ``txfr_rb_ack`` (to
   pwr). The statistics event needs none (STATS runs while TXFR does).
-* While any ``rxc_fc_xoff`` bit is set or has changed, or the fault reaction is not normal,
-  the wake terms keep the framer open (refresh timer, XON, fault ordered sets).
+* What the framer needs clock edges for without a merge word or register access: while
+  ``TXFR_FC_CTRL.AUTO_EN`` is set (``txfr_fc_auto_en``), any ``rxc_fc_xoff`` bit set (refresh
+  timer) or changed since the close (XOFF, XON). While ``AUTO_EN`` is clear the generator's
+  target is zero whatever ``rxc_fc_xoff`` is (section "PAUSE/PFC generator") and the idle flag
+  waits until nothing is announced XOFF (an XON frame after ``AUTO_EN`` was cleared has been
+  presented), so the levels need no edge; ``AUTO_EN`` changes only by a register write, which
+  runs the framer. The RS
+  fault state needs no edge (section "Fault reaction").
 
 Deviations from the interface page
 ----------------------------------

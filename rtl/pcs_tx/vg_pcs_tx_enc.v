@@ -7,9 +7,10 @@
 // idle insertion on the PMA side) and carries the timestamp marker.
 // Latency: every stage loads only on its copy of the column enable (col_en_s0..s2, equal in
 // every cycle; lockstep with the TX line section). The input word is the framer's output
-// register, so S0 has no input register: a word present in a column-enable cycle is classified
-// into S0 at the edge ending that cycle, reaches S1 at the next column-enable edge, and S2's
-// block (combinational) is written into the FIFO at the one after. Each stage has a valid bit
+// register through one select level (the framer's fault stage), so S0 has no input register:
+// a word present in a column-enable cycle is classified into S0 at the edge ending that cycle,
+// reaches S1 at the next column-enable edge, and S2's block (combinational) is written into the
+// FIFO at the one after. Each stage has a valid bit
 // that is low after reset.
 // Handshakes: none; blk_valid marks the block on blk, to be written at this cycle's column
 // enable; blk_in_frame and blk_mark belong to it.

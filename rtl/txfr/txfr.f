@@ -4,6 +4,7 @@ rtl/txfr/vg_txfr_sched.v
 rtl/txfr/vg_txfr_crc.v
 rtl/txfr/vg_txfr_ptp.v
 rtl/txfr/vg_txfr_rs.v
+rtl/txfr/vg_txfr_fault.v
 rtl/txfr/vg_txfr_fc.v
 rtl/txfr/vg_txfr_regs.v
 rtl/txfr/vg_txfr.v

@@ -2,32 +2,35 @@
 //
 // Function: slot scheduler with padding and deficit idle count (S0, vg_txfr_sched), CRC-32 with
 // one context per MAC and final-word selection (S1, S2, vg_txfr_crc), RS formation with FCS or
-// mCRC, preamble and SFD/SMD, /T/, /E/, lane-0/4 alignment and fault ordered sets (S3,
-// vg_txfr_rs), a hold register with an output select and the output register; the PTP stage
-// (vg_txfr_ptp: timestamp records, one-step correctionField update beside the token registers,
-// CRC correction by linearity), the PAUSE/PFC generator (vg_txfr_fc) and the register window
-// vg_txfr_regs. Enable: ptx_col_en drives only the output register and five registered copies
-// (adv, vg_txfr_en_flop), one per stage group; each stage loads on its copy. The output takes
-// S3's word directly when adv and ptx_col_en are both high, else the hold register, which S3
-// loads on every adv: no word is lost or sent twice.
+// mCRC, preamble and SFD/SMD, /T/, /E/, lane-0/4 alignment (S3, vg_txfr_rs), hold register,
+// output select and output register; on clk_core_aon the fault stage (vg_txfr_fault: RS state,
+// remote-fault ordered sets on idle words); the PTP stage (vg_txfr_ptp: timestamp records,
+// one-step correctionField update, CRC correction by linearity), the PAUSE/PFC generator
+// (vg_txfr_fc) and the register window (vg_txfr_regs). Enable: ptx_col_en drives the output
+// register, the fault stage and five registered copies (adv, vg_txfr_en_flop), one per stage
+// group. The output takes S3's word when adv and ptx_col_en are both high, else the hold
+// register, which S3 loads on every adv: no word is lost or sent twice.
 // Latency: a merge word taken in the cycle after the n-th ptx_col_en is on txfr_xgd after the
 // (n+4)-th ptx_col_en (octets moved by a lane-4 start one more).
 // Handshakes: txmm/txfr valid/ready (txfr_ready from registers only); txfr_fc valid/ready;
-// internal XGMII advances on ptx_col_en; rb_ack one cycle after rb_req_txfr. Power:
-// txfr_ready, txfr_fc_valid, the timestamp pulses and the register ack are ANDed with
-// pwr_run_txfr; txfr_idle (registered) holds only while the pipeline, the hold register and the
-// output register carry idle words without a mark, so a closed framer presents idles, and the
-// lockstep resumes exactly (doc/uarch/txfr.rst, "Clock gating").
+// internal XGMII advances on ptx_col_en; rb_ack one cycle after rb_req_txfr. Power: ready,
+// fc_valid, timestamp pulses and register ack are ANDed with pwr_run_txfr; txfr_idle holds only
+// while the pipeline, hold and output registers carry idle words without a mark, so a closed
+// framer presents idles and the lockstep resumes exactly; the fault reaction needs no edge of
+// the gated clock (doc/uarch/txfr.rst, "Clock gating", "Fault reaction").
 module vg_txfr #(
   parameter integer NUM_CLASSES = 8
 ) (
-  // Clock and resets
+  // Clocks (clk_core: TXFR gated; clk_core_aon: ungated, fault stage only) and resets
   input  wire                   clk_core,
+  input  wire                   clk_core_aon,
   input  wire                   dp_rst_core_n,
   input  wire                   rst_core_n,
-  // Power: the clock has an edge at the end of this cycle; idle flag (registered)
+  // Power: the clock has an edge at the end of this cycle; idle flag (registered);
+  // TXFR_FC_CTRL.AUTO_EN (register level)
   input  wire                   pwr_run_txfr,
   output wire                   txfr_idle,
+  output wire                   txfr_fc_auto_en,
   // Line section enable from pcs_tx
   input  wire                   ptx_col_en,
   // mPacket stream from txmm
@@ -66,9 +69,9 @@ module vg_txfr #(
   output wire                   txfr_ts_pmac,
   output wire                   txfr_ts_end,
   output wire [            1:0] txfr_ts_status,
-  // Internal XGMII to pcs_tx
-  output reg  [           63:0] txfr_xgd,
-  output reg  [            7:0] txfr_xgc,
+  // Internal XGMII to pcs_tx (word through the fault stage; mark registered)
+  output wire [           63:0] txfr_xgd,
+  output wire [            7:0] txfr_xgc,
   output reg                    txfr_ts_mark,
   // Fault reaction from rxra
   input  wire [            1:0] ra_rs_tx,
@@ -142,15 +145,9 @@ module vg_txfr #(
     .q    (adv_out_q)
   );
 
-  // Fault reaction, registered.
-  reg [1:0] rs_mode_q;
-  always @(posedge clk_core or negedge dp_rst_core_n) begin
-    if (!dp_rst_core_n) begin
-      rs_mode_q <= VG_RS_TX_NORMAL;
-    end else begin
-      rs_mode_q <= ra_rs_tx;
-    end
-  end
+  // RS fault state, registered in the fault stage (clk_core_aon) so that it is current at the
+  // first edge after the TXFR clock reopens.
+  wire [ 1:0] rs_mode_q;
 
   // ---------------------------------------------------------------------------------------
   // Register window
@@ -201,6 +198,8 @@ module vg_txfr #(
     .fc_sw_pend     (fc_sw_pend),
     .fc_busy        (fc_busy)
   );
+
+  assign txfr_fc_auto_en = cfg_auto_en;
 
   // ---------------------------------------------------------------------------------------
   // PAUSE/PFC generator (MAC control frame source of the merge)
@@ -426,28 +425,29 @@ module vg_txfr #(
   // ---------------------------------------------------------------------------------------
   wire [63:0] rs_d;
   wire [ 7:0] rs_c;
+  wire        rs_idle;
   wire        rs_mark;
 
   vg_txfr_rs u_rs (
-    .clk       (clk_core),
-    .rst_n     (dp_rst_core_n),
-    .adv       (adv_rs_q),
-    .s2_kind   (s2_kind_q),
-    .s2_data   (s2_data),
-    .s2_nbytes (s2_nbytes),
-    .s2_eop    (s2_eop),
-    .s2_final  (s2_final),
-    .s2_err    (s2_err),
-    .s2_shift  (s2_shift),
-    .s2_smd    (s2_smd),
-    .s2_cont   (s2_cont),
-    .s2_fcnt   (s2_fcnt),
-    .s2_tsmark (s2_tsmark),
-    .crc_s2    (crc_s2),
-    .rs_send_rf(rs_mode_q == VG_RS_TX_SEND_RF),
-    .out_d     (rs_d),
-    .out_c     (rs_c),
-    .out_mark  (rs_mark)
+    .clk      (clk_core),
+    .rst_n    (dp_rst_core_n),
+    .adv      (adv_rs_q),
+    .s2_kind  (s2_kind_q),
+    .s2_data  (s2_data),
+    .s2_nbytes(s2_nbytes),
+    .s2_eop   (s2_eop),
+    .s2_final (s2_final),
+    .s2_err   (s2_err),
+    .s2_shift (s2_shift),
+    .s2_smd   (s2_smd),
+    .s2_cont  (s2_cont),
+    .s2_fcnt  (s2_fcnt),
+    .s2_tsmark(s2_tsmark),
+    .crc_s2   (crc_s2),
+    .out_d    (rs_d),
+    .out_c    (rs_c),
+    .out_idle (rs_idle),
+    .out_mark (rs_mark)
   );
 
   // Hold register and output select. adv is ptx_col_en one cycle late: in a cycle with both,
@@ -458,6 +458,7 @@ module vg_txfr #(
   // Before its first load (the first ptx_col_en after reset) it reads as the idle word.
   reg [63:0] hold_d_q;
   reg [ 7:0] hold_c_q;
+  reg        hold_i_q;
   reg        hold_m_q;
   reg        hold_loaded_q;
 
@@ -465,6 +466,7 @@ module vg_txfr #(
     if (adv_out_q) begin
       hold_d_q <= rs_d;
       hold_c_q <= rs_c;
+      hold_i_q <= rs_idle;
       hold_m_q <= rs_mark;
     end
   end
@@ -480,36 +482,63 @@ module vg_txfr #(
   // Output word: S3's word in an adv cycle, else the hold register (idle until loaded).
   reg [63:0] xgd_d;
   reg [ 7:0] xgc_d;
+  reg        xg_idle_d;
   reg        ts_mark_d;
 
   always @* begin
     if (adv_out_q) begin
       xgd_d     = rs_d;
       xgc_d     = rs_c;
+      xg_idle_d = rs_idle;
       ts_mark_d = rs_mark;
     end else if (hold_loaded_q) begin
       xgd_d     = hold_d_q;
       xgc_d     = hold_c_q;
+      xg_idle_d = hold_i_q;
       ts_mark_d = hold_m_q;
     end else begin
       xgd_d     = VG_XG_IDLE_WORD_D;
       xgc_d     = VG_XG_IDLE_WORD_C;
+      xg_idle_d = 1'b1;
       ts_mark_d = 1'b0;
     end
   end
 
-  // Output register, reset to idle so that the encoder sees a known word.
+  // Output register, reset to idle so that the encoder sees a known word. The idle flag
+  // travels with the word to the fault stage.
+  reg [63:0] xgd_q;
+  reg [ 7:0] xgc_q;
+  reg        xg_idle_q;
+
   always @(posedge clk_core or negedge dp_rst_core_n) begin
     if (!dp_rst_core_n) begin
-      txfr_xgd     <= VG_XG_IDLE_WORD_D;
-      txfr_xgc     <= VG_XG_IDLE_WORD_C;
+      xgd_q        <= VG_XG_IDLE_WORD_D;
+      xgc_q        <= VG_XG_IDLE_WORD_C;
+      xg_idle_q    <= 1'b1;
       txfr_ts_mark <= 1'b0;
     end else if (ptx_col_en) begin
-      txfr_xgd     <= xgd_d;
-      txfr_xgc     <= xgc_d;
+      xgd_q        <= xgd_d;
+      xgc_q        <= xgc_d;
+      xg_idle_q    <= xg_idle_d;
       txfr_ts_mark <= ts_mark_d;
     end
   end
+
+  // ---------------------------------------------------------------------------------------
+  // Fault stage (clk_core_aon): RS state and remote-fault ordered sets on idle words
+  // ---------------------------------------------------------------------------------------
+  vg_txfr_fault u_fault (
+    .clk       (clk_core_aon),
+    .rst_n     (dp_rst_core_n),
+    .ptx_col_en(ptx_col_en),
+    .ra_rs_tx  (ra_rs_tx),
+    .rs_mode_q (rs_mode_q),
+    .xgd_q     (xgd_q),
+    .xgc_q     (xgc_q),
+    .xg_idle_q (xg_idle_q),
+    .txfr_xgd  (txfr_xgd),
+    .txfr_xgc  (txfr_xgc)
+  );
 
   // ---------------------------------------------------------------------------------------
   // Power: run masks and the idle flag
@@ -532,16 +561,14 @@ module vg_txfr #(
 
   assign slot_quiet = s0_at_start && (s0_kind == VG_TXFR_KIND_IDLE) &&
       (s1_kind_q == VG_TXFR_KIND_IDLE) && (s2_kind_q == VG_TXFR_KIND_IDLE);
-  assign out_idle   = (txfr_xgd == VG_XG_IDLE_WORD_D) && (txfr_xgc == VG_XG_IDLE_WORD_C) &&
-      !txfr_ts_mark;
-  assign hold_idle  = !hold_loaded_q ||
-      ((hold_d_q == VG_XG_IDLE_WORD_D) && (hold_c_q == VG_XG_IDLE_WORD_C) && !hold_m_q);
-  // Everything else the framer would act on without an input: the generator, the fault
-  // reaction, the merge word, a register access, the event and timestamp pulses.
+  assign out_idle   = xg_idle_q && !txfr_ts_mark;
+  assign hold_idle  = !hold_loaded_q || (hold_i_q && !hold_m_q);
+  // Everything else the framer would act on without an input: the generator, the merge word,
+  // a register access, the event and timestamp pulses. The RS fault state is no term: the
+  // fault stage acts on the held idle word without this clock.
   assign idle_next  = (quiet_q == VG_TXFR_QUIET_SLOTS) && !(adv_sch_q && !slot_quiet) &&
-      out_idle && hold_idle && fc_quiet && !sw_send && (rs_mode_q == VG_RS_TX_NORMAL) &&
-      (ra_rs_tx == VG_RS_TX_NORMAL) && !txmm_valid && !rb_req_txfr && !rb_ack_w &&
-      !txfr_st_valid && !ts_req_w && !ts_end_w;
+      out_idle && hold_idle && fc_quiet && !sw_send && !txmm_valid && !rb_req_txfr &&
+      !rb_ack_w && !txfr_st_valid && !ts_req_w && !ts_end_w;
 
   always @(posedge clk_core or negedge dp_rst_core_n) begin
     if (!dp_rst_core_n) begin

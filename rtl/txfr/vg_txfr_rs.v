@@ -4,9 +4,9 @@
 // data, last word with FCS or mCRC or /E/ octets and /T/, the spill word of what passes lane
 // 7, idles), then aligns it: with shift 0 the word goes out as it is, with shift 4 its lanes
 // 0..3 go to lanes 4..7 and the hold register (lanes 4..7 of the previous word) to lanes 0..3.
-// A preamble slot sets the shift to the mPacket's start lane. While remote fault is to be sent,
-// an all-idle output word becomes two remote-fault ordered sets. Marks the /S/ word of a
-// timestamped frame.
+// A preamble slot sets the shift to the mPacket's start lane. Flags an output word that is all
+// idle (the fault stage vg_txfr_fault replaces such words while remote fault is to be sent).
+// Marks the /S/ word of a timestamped frame.
 // Latency: the word is combinational from the S2 token; the caller registers it (the output
 // register, or the hold register on adv). The spill, hold and shift registers load on adv.
 // Handshakes: none. Hazard: the scheduler's end-position rule keeps frame octets out of the
@@ -29,11 +29,10 @@ module vg_txfr_rs (
   input  wire [ 7:0] s2_fcnt,
   input  wire        s2_tsmark,
   input  wire [31:0] crc_s2,
-  // Fault reaction (registered): send remote-fault ordered sets on idle words
-  input  wire        rs_send_rf,
-  // Output word of this slot
+  // Output word of this slot, its all-idle flag and its timestamp mark
   output reg  [63:0] out_d,
   output reg  [ 7:0] out_c,
+  output wire        out_idle,
   output wire        out_mark
 );
   `include "vg_xgmii.vh"
@@ -101,29 +100,19 @@ module vg_txfr_rs (
   end
 
   // Alignment buffer.
-  wire        eff_shift = is_pre ? s2_shift : shift_q;
-  reg  [63:0] al_d;
-  reg  [ 7:0] al_c;
+  wire eff_shift = is_pre ? s2_shift : shift_q;
   always @* begin
     if (eff_shift) begin
-      al_d = {cur_d[31:0], hold_d_q};
-      al_c = {cur_c[3:0], hold_c_q};
+      out_d = {cur_d[31:0], hold_d_q};
+      out_c = {cur_c[3:0], hold_c_q};
     end else begin
-      al_d = cur_d;
-      al_c = cur_c;
+      out_d = cur_d;
+      out_c = cur_c;
     end
   end
 
-  // Remote fault replaces whole idle words only.
-  wire al_idle = (al_c == VG_XG_IDLE_WORD_C) && (al_d == VG_XG_IDLE_WORD_D);
-  always @* begin
-    out_d = al_d;
-    out_c = al_c;
-    if (rs_send_rf && al_idle) begin
-      out_d = VG_TX_RF_WORD_D;
-      out_c = VG_TX_RF_WORD_C;
-    end
-  end
+  // All eight lanes /I/: the only words the fault stage may replace.
+  assign out_idle = (out_c == VG_XG_IDLE_WORD_C) && (out_d == VG_XG_IDLE_WORD_D);
 
   assign out_mark = is_pre && s2_tsmark;
 

@@ -150,8 +150,10 @@ bind vg_txfr vg_if_mpkt_sva u_if_mpkt_sva (
   .cls   (txmm_class)
 );
 
+// On the ungated clock: the fault stage after the framer's output register runs while the
+// framer's own clock is stopped.
 bind vg_txfr vg_if_xgmii_tx_sva u_if_xgmii_tx_sva (
-  .clk    (clk_core),
+  .clk    (clk_core_aon),
   .rst_n  (dp_rst_core_n),
   .col_en (ptx_col_en),
   .xgd    (txfr_xgd),
