@@ -213,8 +213,14 @@ txmm_preempt_active   1    txmm level, registered: MERGE_EN and verification suc
                            disabled. tsel uses it for the guard band of preemptable classes.
 txmm_hold_active      1    txmm level, registered: a hold has taken effect (no preemptable
                            mPacket is on the line).
-rxm_verify_rx         1    rxmac one-cycle event: an SMD-V mPacket with a good mCRC was received
-rxm_respond_rx        1    rxmac one-cycle event: an SMD-R mPacket with a good mCRC was received
+txmm_cfg_hold         1    txmm level (its ``TXMM_CTRL.HOLD`` register, to pwr): the software
+                           hold. The hold request that ``txmm_hold_active`` follows is
+                           ``tsel_hold_req || txmm_cfg_hold``; changes only on a register write.
+rxm_verify_rx         1    rxmac one-cycle event: an SMD-V mPacket with a good mCRC was received;
+                           to pwr, whose merge-event register ``pwr_mm_verify_rx`` holds it until
+                           txmm runs ("Power and control")
+rxm_respond_rx        1    rxmac one-cycle event: an SMD-R mPacket with a good mCRC was received;
+                           held for txmm as ``pwr_mm_respond_rx``
 txmm_exp_done         1    one cycle: txmm took the eof word of a frame from the express context
                            (or dropped it); one pulse per frame, in grant order
 txmm_pre_done         1    the same for the preemptable context (the frame's final fragment)
@@ -239,15 +245,20 @@ active, as an express frame may go there), never cutting a frame, and marks its 
 Automatic flow control from rxcls: ``rxc_fc_xoff[NC-1:0]`` (registered level per class): set
 when the class queue fill reaches its XOFF threshold, cleared when it falls below its XON
 threshold. The generator sends a pause on a rising bit, quanta zero on a falling bit, and
-refreshes while a bit stays high.
+refreshes while a bit stays high, all only while ``TXFR_FC_CTRL.AUTO_EN`` is set.
+``txfr_fc_auto_en`` (txfr level to pwr, 1 bit): that register bit, on the TXFR clock, so it
+holds while TXFR is closed; while it is clear the ``rxc_fc_xoff`` levels do not act in the
+framer.
 
 Framer to PCS encoder: internal XGMII (``clk_core``, TX line section)
 ---------------------------------------------------------------------
 
-``txfr_xgd[63:0]``, ``txfr_xgc[7:0]`` (registered), ``txfr_ts_mark`` (this word carries the /S/ of
-a frame with a timestamp command), all advancing on ``ptx_col_en``: on a cycle with
+``txfr_xgd[63:0]``, ``txfr_xgc[7:0]`` (the framer's output register through its fault select,
+one gate level on ungated ``clk_core``), ``txfr_ts_mark`` (registered; this word carries the /S/
+of a frame with a timestamp command), all advancing on ``ptx_col_en``: on a cycle with
 ``ptx_col_en`` high the framer presents its next word and the encoder registers the current one.
-Words are idle (all lanes /I/) between frames. /S/ only in lane 0 or 4.
+Words are idle (all lanes /I/) between frames, or remote-fault ordered sets while the fault
+reaction sends them; the line keeps this while TXFR is closed. /S/ only in lane 0 or 4.
 
 ``ptx_col_en`` (pcs_tx, registered): the TX line section advances. At 25G it is high on nearly
 every cycle, at 10G on about 2 cycles in 5; it is made from the fill level of the core-to-PMA
@@ -261,10 +272,12 @@ marked block within its 64-bit PMA word; the 66:64 gearbox makes it even, 0..62)
 seen by the core about 3 cycles late), ``ptx_ts_depth[5:0]`` (write-side FIFO level when the
 marked block was written). Two records may arrive on consecutive cycles.
 
-Fault reaction: ``ra_rs_tx[1:0]`` (rxra to txfr, ``clk_core`` level): normal, send remote
-fault (local fault is being received), or send idle only (remote fault is being received).
-While not normal the framer starts no frame and sends the ordered set or idles from the next
-word boundary after a frame in progress ends.
+Fault reaction: ``ra_rs_tx[1:0]`` (rxra to txfr, ``clk_core`` level, registered in the
+framer's fault stage on ungated ``clk_core``): normal, send remote fault (local fault is being
+received), or send idle only (remote fault is being received). While not normal the framer
+starts no frame and sends the ordered set or idles from the next word boundary after a frame in
+progress ends. The reaction needs no TXFR clock edge: while TXFR is closed the line carries
+remote-fault ordered sets or idles as the state asks.
 
 PCS RX to rate adapter (``clk_rx_pma``)
 ---------------------------------------
@@ -442,13 +455,25 @@ signal                    w     meaning
 ``tsel_tx_wake``          1     tsel level (ungated part): a class could start a frame (queue
                                 non-empty, gate open, not paused) or its gate state changed
 ``txmm_merge_en``         1     txmm level (its ``TXMM_CTRL.MERGE_EN`` register): the RX MAC's verify
-                                and respond events reach the merge only while it is set, so only then
-                                does RXMAC open TXMM
+                                and respond events enter pwr's merge-event input register only while
+                                it is set
+``txmm_cfg_hold``         1     txmm level (its ``TXMM_CTRL.HOLD`` register, held while TXMM is
+                                closed): with ``tsel_hold_req`` the hold request that
+                                ``txmm_hold_active`` follows; pwr's TXMM hold wake compares the two
+``txfr_fc_auto_en``       1     txfr level (its ``TXFR_FC_CTRL.AUTO_EN`` register, held while TXFR is
+                                closed): only while it is set do ``rxc_fc_xoff`` wake TXFR and give the
+                                deny reason FC_ACTIVE
+``pwr_mm_verify_rx``      1     pwr register, ungated ``clk_core``, to txmm's verify input:
+                                ``rxm_verify_rx`` (while ``txmm_merge_en``) held until
+                                ``pwr_run_txmm``, so a one-cycle event on the merge's clock; a TXMM
+                                wake term (power page, "Clock gating", merge-event input)
+``pwr_mm_respond_rx``     1     the same for ``rxm_respond_rx``, to txmm's respond input
 ``ra_rx_sof_wake``        1     rxra one-cycle pulse in ``clk_core`` (from ``clk_rx_pma`` through
                                 ``vg_cdc_pulse``): a /S/ word entered the rate-adapter FIFO
 ``pwr_q_stop_ingress``    1     pwr level in ``clk_host`` (synchronized): txq takes no new host TX
                                 frame after the current one
-``txq_ingress_stopped``   1     txq level in ``clk_host``: ingress is stopped at a frame boundary
+``txq_ingress_stopped``   1     txq level in ``clk_host``: ingress is stopped at a frame boundary; while
+                                it is high host TVALID is no wake of TXQ_HOST
 ``pwr_q_stop_tx``         1     pwr level in ``clk_core``: tsel grants no new frame (a granted or
                                 suspended frame finishes)
 ``pwr_q_stop_egress``     1     pwr level in ``clk_core``: rxcls starts no new host RX frame

@@ -88,7 +88,8 @@ offset   name           acc   lock   reset       fields
 0x04C    PWR_Q_STATUS   RO           0           [1:0] sequencer state (0 RUN, 1 DRAIN, 2
                                                  QUIESCED, 3 DENIED), [4] ``wake``; [10:8]
                                                  reason of the last deny: [8] WAKE_PENDING, [9]
-                                                 BOUND, [10] FC_ACTIVE
+                                                 BOUND, [10] FC_ACTIVE (a class in XOFF while
+                                                 ``TXFR_FC_CTRL.AUTO_EN`` is set)
 0x050    PWR_WAKE       W1S          0           [0] write 1: a wake event (reads 0)
 0x054    PWR_Q_BOUND    RO           per speed   [19:0] accept bound at the ports in core
                                                  cycles (``quiesce_req`` rise to
@@ -96,7 +97,7 @@ offset   name           acc   lock   reset       fields
                                                  time at the active speed plus 100; the drain
                                                  is denied with BOUND 10 cycles earlier, as
                                                  counted from the synchronized request
-                                                 (``doc/uarch/pwr.rst``, "Quiesce")
+                                                 (power page, "Quiesce")
 0x058    PWR_Q_TIME     RO           0           [19:0] core cycles from the request (as
                                                  synchronized) to accept, of the last accepted
                                                  quiesce

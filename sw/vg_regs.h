@@ -38,7 +38,7 @@
 #define VG_GLB_PWR_CG_STATUS         0x48u  /* [8:0] clock running, [24:16] idle flags */
 #define VG_GLB_PWR_Q_STATUS          0x4Cu  /* [1:0] state, [4] wake, [10:8] deny reason */
 #define VG_GLB_PWR_WAKE              0x50u  /* [0] W1S: a wake event */
-#define VG_GLB_PWR_Q_BOUND           0x54u  /* [19:0] drain bound in core cycles */
+#define VG_GLB_PWR_Q_BOUND           0x54u  /* [19:0] accept bound at the ports, core cycles */
 #define VG_GLB_PWR_Q_TIME            0x58u  /* [19:0] cycles from request to accept */
 #define VG_PWR_CG_HOLD_DEF           0x10u  /* PWR_CG_HOLD reset value */
 #define VG_PWR_NGATES                0x9u

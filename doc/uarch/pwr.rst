@@ -124,7 +124,8 @@ Wake terms (computed from ungated or held signals, so that a closed unit can be 
 ============  ==================================================================================
 gate          wake terms (any)
 ============  ==================================================================================
-TXQ_HOST      ``s_axis_tx_tvalid`` (TREADY stays low until ``pwr_run_txq_host``)
+TXQ_HOST      ``s_axis_tx_tvalid`` (TREADY stays low until ``pwr_run_txq_host``), except while
+              ``txq_ingress_stopped`` (the quiesce ingress stop holds at a frame boundary)
 TXQ_CORE      TXQ_HOST enable (synchronized to ``clk_core``; the host FIFO's write side may hold
               words the core side has not read); TSEL enable (grants are one-cycle pulses);
               register access to the txq window
@@ -132,15 +133,17 @@ TSEL          TXMM enable (done pulses, word handshakes charged to the shapers);
               ``tsel_tx_wake`` (ungated part of tsel: a class with a non-empty queue whose gate is
               open, not paused, or a gate state change for such a class), except while the
               sequencer stops new frames (DRAIN, QUIESCED); register access to the tsel window
-TXMM          TXFR generator request (``txfr_fc_valid``); ``rxm_verify_rx`` / ``rxm_respond_rx``
-              through RXMAC enable (RXMAC open implies TXMM open while ``txmm_merge_en``, the
-              merge's ``MERGE_EN`` level); while ``txmm_preempt_active``, ``tsel_hold_req``
-              differing from ``txmm_hold_active``; express or preemptable context word valid;
-              register access
-TXFR          TXMM enable (lockstep mPacket stream); ``rxc_fc_xoff`` differing from its value at
-              the last close, or any bit set (refresh); ``ra_rs_tx`` not normal; register access
-RXMAC         ``ra_rx_sof_wake`` (below); register access
-RXCLS_CORE    RXMAC enable (words have no ready); RXCLS_HOST busy (egress reads); the fall of
+TXMM          TXFR generator request (``txfr_fc_valid``); its merge-event input register holding
+              a verify or respond event (below); while ``txmm_preempt_active``, the hold request
+              ``tsel_hold_req || txmm_cfg_hold`` differing from ``txmm_hold_active``; express or
+              preemptable context word valid; register access
+TXFR          TXMM enable (lockstep mPacket stream); while ``txfr_fc_auto_en``, ``rxc_fc_xoff``
+              differing from its value at the last close, or any bit set (refresh); register
+              access. The RS fault reaction needs no TXFR edge (TX framer page, "Fault
+              reaction"), so a link fault keeps neither TXFR nor STATS open
+RXMAC         ``ra_rx_sof_wake``; the start-of-frame hold after it (below); register access
+RXCLS_CORE    RXMAC enable (words have no ready); RXCLS_HOST busy, that is its idle flag low,
+              synchronized to ``clk_core`` (egress reads); the fall of
               the quiesce stop (resume: the cycle of the fall and four more; frames held in the
               buffer while egress was stopped are delivered); register access
 RXCLS_HOST    RXCLS_CORE busy, that is ``rxcls_core_idle`` low, synchronized to ``clk_host`` (the
@@ -158,6 +161,17 @@ its FIFO and sends ``ra_rx_sof_wake`` to ``clk_core`` through ``vg_cdc_pulse``. 
 the FIFO at the earliest after the FIFO's centre delay; the rate-adapter page shows that delay
 exceeds the wake latency (pulse crossing, enable register, first gated edge) at both speeds, so
 that the first word of a frame reaches an RX MAC that runs and no word is lost at line rate.
+The pulse is a wake of RXMAC; the start-of-frame hold that follows it keeps RXMAC open for as
+long as the word can stay in the rate adapter (Implementation), without restarting its hold.
+
+Merge-event input: the RX MAC's verify and respond events (``rxm_verify_rx``,
+``rxm_respond_rx``, one cycle each, never together, at least one mPacket apart) that arrive
+while ``txmm_merge_en`` is set enter a one-entry register per event on the ungated clock, which
+holds until TXMM runs (``pwr_run_txmm``) and so takes it; the register is a wake term of TXMM
+and drives the merge's verify and respond inputs (``pwr_mm_verify_rx``, ``pwr_mm_respond_rx``),
+which are therefore one-cycle events in the merge's own clock. An event of the same kind in the
+cycle the register is taken keeps it set, so no event is lost. Received frames thus open TXMM
+only for a verify or respond event, never for their own length.
 
 Statistics input: the records of the units that are never gated (the time-stamp unit) enter a
 one-entry register on the ungated clock, which holds until the gated FIFO takes it; it is a wake
@@ -166,7 +180,8 @@ term. Every other source is gated, and STATS is open whenever one of them is.
 Target: with the reset hold (16) and gating enabled for every unit, every gated clock is off
 within 64 core cycles of the block going idle (the last word at the PMA TX interface, the last
 beat on either host stream or the completion stream, the last register access, whichever is
-latest). Measured by the power tests (test plan).
+latest; the last word of a received frame leaving the rate adapter for the RX MAC; the release
+of the quiesce stops, that is the request falling). Measured by the power tests (test plan).
 
 A frame the block still holds has its last event still to come, so the block is not idle
 while it holds one: a host frame stored in the TX buffer has its last word at the PMA TX
@@ -196,7 +211,9 @@ States: RUN, DRAIN, QUIESCED, DENIED.
   closed (and the host ingress has stopped at a boundary): QUIESCED, ``quiesce_accept`` rises.
 * DRAIN, deny: a pending wake event (a /S/ seen by the rate adapter after the request, a
   ``PWR_WAKE`` write, host TVALID of a new frame after the ingress stopped) gives reason
-  WAKE_PENDING; any ``rxc_fc_xoff`` bit set (flow control must keep running) gives FC_ACTIVE;
+  WAKE_PENDING (also one in the cycle in which the request is first seen, state still RUN);
+  while ``txfr_fc_auto_en`` (automatic flow control on), any ``rxc_fc_xoff`` bit set (flow
+  control must keep running) gives FC_ACTIVE;
   the bound counter reaching zero gives BOUND. Then DENIED: the stops are released,
   ``quiesce_deny`` rises and stays until the request falls, then RUN.
 * QUIESCED: the stops stay; gates stay closed except where a wake term opens one (a register
@@ -235,7 +252,9 @@ Modules added to the structure table above, all in ``clk_core`` unless marked:
 module                        domain     function
 ============================  =========  =====================================================
 ``vg_pwr_cgctl``              both       the nine gate enable registers, the wake terms, the
-                                         crossings of enables, idle flags and configuration
+                                         crossings of enables, idle flags and configuration,
+                                         the RX start-of-frame hold, the merge-event input
+                                         register
 ``vg_pwr_cg`` (x9)            per gate   one gate: busy, hold counter, enable register
 ``vg_pwr_stretch`` (x3)       per term   a level held for 4 more cycles after it falls: the
                                          two crossing terms and the resume
@@ -247,11 +266,15 @@ module                        domain     function
 Measured on this tree: every gated clock off at most 30 core cycles after the block went idle
 with the reset hold, against the 64-cycle target, on both configurations (METRIC
 ``cg_off_cycles_max``: ``make test-pwr_gate_idle_25g``, 30 on seed 1 and 29 on seed 2; ``make
-test-sensor_pwr_gate_idle_10g``, 29 on seed 1). Quiesce accepted at most 233 core cycles after
-the request at the ports at 25G, against one maximum frame time plus 100 (293) (METRIC
+test-sensor_pwr_gate_idle_10g``, 29 on seed 1); with one short received frame and nothing else
+(the start-of-frame hold as a follow term), 30 at 25G and 29 at 10G on the gateway (``make
+test-pwr_rev_rx1_25g``, ``make test-pwr_rev_rx1_10g``, seeds 1 and 2) and 30 on the sensor port
+(``make test-sensor_pwr_rev_rx1_10g``, seeds 1 and 2); with ``MERGE_EN`` set and received frames,
+34 (``make test-pwr_rev_merge_rx_25g``, seeds 1 and 2). Quiesce accepted at most 233 core cycles
+after the request at the ports at 25G, against one maximum frame time plus 100 (293) (METRIC
 ``quiesce_accept_cycles_max``: ``make test-pwr_quiesce_25g``, 194 on seed 1 and 233 on seed 2;
-``make test-pwr_quiesce_race_25g``, 208; ``make test-pwr_quiesce_deny_25g``, 21), and at most
-514 at 10G on the sensor port, against 581 (``make test-sensor_pwr_quiesce_10g``, seed 1). The
+``make test-pwr_quiesce_race_25g``, 206; ``make test-pwr_quiesce_deny_25g``, 21), and at most 514
+at 10G on the sensor port, against 581 (``make test-sensor_pwr_quiesce_10g``, seed 1). The
 quiesce tests do not print ``cg_off_cycles_max``; their gating monitor fails a gap in which a
 gate stays open past the target.
 
@@ -264,31 +287,32 @@ Rules where the sections above leave a choice (they bind the RTL and the power t
   flags seen through a two-flop synchronizer (2 to 3 core cycles late).
 * Follow terms: the wake terms that accompany other gates (the TXQ_HOST, TSEL, TXMM, RXMAC,
   RXCLS_CORE and the STATS sources' enables in the table above, RXCLS_HOST busy, RXCLS_CORE busy,
-  and the resume) keep a gate open while they are high but do not restart its hold: the gate
-  closes when its own busy (``!PWR_CG_EN[u]``, ``!<u>_idle``, the other wake terms) has been 0 for
-  ``PWR_CG_HOLD + 1`` cycles and no follow term is high. With every term restarting the hold,
-  holds add up along a chain of gates (TXMM, then TSEL and TXFR, then TXQ_CORE, then STATS: four
-  holds of 17 cycles, 68 cycles after TXMM goes idle), which misses the 64-cycle target at the
-  reset hold. A follow term still opens a gate on the next cycle and keeps it open one cycle past
-  the source's last edge, which is what the unit needs to take the source's last outputs; the hold
-  is hysteresis, not needed for correctness (DRAIN skips it).
+  the resume and the RX start-of-frame hold) keep a gate open while they are high but do not restart
+  its hold: the gate closes when its own busy (``!PWR_CG_EN[u]``, ``!<u>_idle``, the other wake
+  terms) has been 0 for ``PWR_CG_HOLD + 1`` cycles and no follow term is high. With every term
+  restarting the hold, holds add up along a chain of gates (TXMM, then TSEL and TXFR, then TXQ_CORE,
+  then STATS: four holds of 17 cycles, 68 cycles after TXMM goes idle), which misses the 64-cycle
+  target at the reset hold. A follow term still opens a gate on the next cycle and keeps it open one
+  cycle past the source's last edge, which is what the unit needs to take the source's last outputs;
+  the hold is hysteresis, not needed for correctness (DRAIN skips it).
 * The hold compare is ``count >= PWR_CG_HOLD``: a hold written smaller while a gate counts closes
   it at once. ``PWR_CG_EN`` bits 0 and 7, ``PWR_CG_HOLD`` and the sequencer's skip of the hold
   reach the host gates through a two-flop synchronizer; they are quasi-static, and a hold
   changing while it crosses can move only one close.
-* No wake loop: a gate is never woken by the enable of a gate that it wakes, or neither could
-  close. The table above has one such pair (RXCLS_CORE and RXCLS_HOST): with both enables as
-  wake terms, both gates would stay open for ever once open. Each of the two therefore follows
-  the other being busy on its own, never the other's enable: RXCLS_CORE follows RXCLS_HOST's
-  idle flag low (synchronized to ``clk_core``) or its ``PWR_CG_EN`` bit clear outside DRAIN and
-  QUIESCED; RXCLS_HOST follows ``rxcls_core_idle`` low (synchronized to ``clk_host``). Their
-  holds thus run side by side, not one after the other: with the RXCLS_CORE enable as its term,
-  RXCLS_HOST closed only after the RXCLS_CORE hold, the crossing, the stretch and its own hold.
-  ``rxcls_core_idle`` is low in every cycle in which the core side writes the core-to-host FIFO
-  (its egress is part of the flag); it is registered on the RXCLS_CORE gated clock and holds 1
-  while that gate is closed, since the gate closes only on it. RXCLS_HOST's own idle flag stays
-  low until the read side has seen the FIFOs empty and the core egress quiet (rxcls page), so
-  the host gate, once open, cannot close on words still crossing.
+* No wake loop: a gate is never woken by the enable of a gate that it wakes, or neither could close.
+  The table above has one such pair (RXCLS_CORE and RXCLS_HOST): with both enables as wake terms,
+  both gates would stay open for ever once open. Each of the two therefore follows the other being
+  busy on its own, never the other's enable: RXCLS_CORE follows RXCLS_HOST's idle flag low
+  (synchronized to ``clk_core``), not its ``PWR_CG_EN`` bit (an ungated RXCLS_HOST needs no core
+  clock while the egress is idle: RXCLS_CORE's own idle flag covers the egress work); RXCLS_HOST
+  follows ``rxcls_core_idle`` low (synchronized to ``clk_host``). Their holds thus run side by side,
+  not one after the other: with the RXCLS_CORE enable as its term, RXCLS_HOST closed only after the
+  RXCLS_CORE hold, the crossing, the stretch and its own hold. ``rxcls_core_idle`` is low in every
+  cycle in which the core side writes the core-to-host FIFO (its egress is part of the flag); it is
+  registered on the RXCLS_CORE gated clock and holds 1 while that gate is closed, since the gate
+  closes only on it. RXCLS_HOST's own idle flag stays low until the read side has seen the FIFOs
+  empty and the core egress quiet (rxcls page), so the host gate, once open, cannot close on words
+  still crossing.
 * Crossing terms (TXQ_HOST enable to TXQ_CORE, RXCLS_CORE busy to RXCLS_HOST) are held for 4
   destination cycles after the synchronized level falls, so that a word written on one side
   just before it goes idle reaches the other side's pointer synchronizer while that side still
@@ -301,18 +325,44 @@ Rules where the sections above leave a choice (they bind the RTL and the power t
   cycle after, while the term is still high. TSEL needs no such term: ``tsel_tx_wake`` is a
   level of registers and the stop (tsel page), high again in the first cycle after the stop
   falls when a class can start.
-* The RX start-of-frame wake is held for 96 core cycles after ``ra_rx_sof_wake``: longer than a
-  word can stay in the rate-adapter FIFO (32 words at the 10G cadence of 2 words in 5 cycles is
-  80 cycles, plus the 2 output registers). The first word of the frame thus reaches a running
-  RX MAC whatever ``PWR_CG_HOLD`` is, and in DRAIN and QUIESCED, where the hold is skipped.
+* The RX start-of-frame hold: after ``ra_rx_sof_wake`` (a wake, which opens RXMAC) a follow
+  term of RXMAC stays high for as many core cycles as a word can stay in the rate-adapter FIFO,
+  plus the 2 output registers, plus 2 cycles (the cycle in which the /S/ word is presented, on
+  whose edge the RX MAC's registered idle flag falls, and one of margin). The word was written
+  before the pulse reaches ``clk_core``, so at most the FIFO's words are read before it:
+
+  =============================  ===========  ============================  ==============
+  configuration, speed           FIFO words   word time (core cycles)       hold (cycles)
+  =============================  ===========  ============================  ==============
+  25G capable, 25G               32           32 (one word per cycle)       36
+  25G capable, 10G               32           80 (2 words in 5 cycles)      84
+  10G only (sensor port), 10G    16           40 (2 words in 5 cycles)      44
+  =============================  ===========  ============================  ==============
+
+  The first word of the frame thus reaches a running RX MAC whatever ``PWR_CG_HOLD`` is, and in
+  DRAIN and QUIESCED, where the hold is skipped; from then on the RX MAC's idle flag keeps it
+  open. Being a follow term, the hold does not restart RXMAC's idle hold: RXMAC closes at the
+  later of the end of the start-of-frame hold and ``PWR_CG_HOLD + 1`` cycles after its idle flag
+  rose, so a short received frame costs no more than its own RX MAC time plus one idle hold.
+  The speed is ``pwr_speed_25g`` (changed only under soft reset); the configuration is the top
+  level's ``HAS_25G``.
 * Wake latency designed for: from the rate adapter's ``vg_cdc_pulse`` source register to the
   first RXMAC gated edge, 5 core edges (3 in the pulse synchronizer, the enable register, the
   gated edge), 6 when the pulse crossing takes its extra edge.
-* TXMM is woken by the RXMAC enable whether ``MERGE_EN`` is set or not: ``MERGE_EN`` is a txmm
-  register and not on the interface, and a verify or respond mPacket received while TXMM was
-  closed would otherwise be lost. TXMM therefore runs whenever RXMAC runs, and a TXMM whose
-  ``PWR_CG_EN`` bit is set stays open while RXMAC's bit is clear.
-* TXFR's flow-control term compares ``rxc_fc_xoff`` with its value in the last cycle TXFR ran.
+* Verify and respond events reach TXMM only through the merge-event input register ("Clock
+  gating"), and only while ``txmm_merge_en``: without ``MERGE_EN`` the merge drops them (TX MAC
+  merge page), so they need no TXMM edge. RXMAC running does not open TXMM.
+* TXMM's hold term compares ``txmm_hold_active`` with the hold request it follows, ``tsel_hold_req
+  || txmm_cfg_hold`` (``TXMM_CTRL.HOLD``, a register level held while TXMM is closed), so a hold
+  set by software, once taken effect, is no wake.
+* TXFR's flow-control term compares ``rxc_fc_xoff`` with its value in the last cycle TXFR ran,
+  and acts only while ``txfr_fc_auto_en`` (``TXFR_FC_CTRL.AUTO_EN``, a register level held
+  while TXFR is closed); the deny reason FC_ACTIVE likewise. With automatic flow control off,
+  the framer sends no PAUSE or PFC frame whatever ``rxc_fc_xoff`` is (TX framer page), so a class
+  above its XOFF threshold neither keeps TXFR and STATS open nor denies a quiesce.
+* The RS fault reaction runs in the framer's ungated fault stage, so ``ra_rs_tx`` is no wake
+  term: a port in link fault (no link partner, no block lock, hi_ber) closes TXFR and STATS and
+  can be quiesced.
 * Register access: the bridge decodes the window, and for a gated window (txq, tsel, txmm, txfr,
   rxmac, rxcls, stats) raises that window's wake register first; it pulses ``rb_req`` only when
   the window's gates run in a cycle where the wake was already up, so the gates stay open from
@@ -325,9 +375,25 @@ Rules where the sections above leave a choice (they bind the RTL and the power t
   edge the closed unit does not see.
 * Accept needs every gate enable low (``dft_cg_test_en`` is not looked at: in DFT mode the
   sequencer runs on the enables), ``txq_ingress_stopped`` (synchronized) and
-  ``rxc_egress_stopped``.
+  ``rxc_egress_stopped``, and at least ``Q_RTT_CYC`` (10) DRAIN cycles before the deciding one:
+  the round trip of the stop to the host side and of ``txq_ingress_stopped`` (and the host-side
+  new-frame register) back, at most 3 host cycles (4.7 core cycles), one host register (1.6)
+  and 3 core cycles, 9.3 rounded up. Without it, a controller that lifts the request and
+  raises it again within that time would meet a DRAIN in which the echo of the previous stop
+  still reads stopped while TXQ_HOST may have started a frame in the gap (its enable also
+  reaches ``clk_core`` 2 to 3 cycles late).
+* Host TVALID and the accept decision: the host TVALID deny term (the host-side new-frame
+  register and its two-flop synchronizer) reaches the sequencer 3 to 5 core cycles after
+  TVALID, and TVALID is no wake of TXQ_HOST while the ingress stop holds at a boundary. A TVALID
+  that rises within those cycles before the deciding cycle therefore meets an accept; the host
+  then sees TREADY low in QUIESCED, as the QUIESCED rule below allows. This is the one source for
+  which the rule that a wake event in the deciding cycle counts as pending does not hold; the
+  events /S/ and ``PWR_WAKE`` are seen in the cycle they happen.
 * In DRAIN a deny reason wins over accept in the same cycle, and a wake event in the deciding
-  cycle itself counts as pending, so no event falls between the drain and QUIESCED. All reasons
+  cycle itself counts as pending, so no event falls between the drain and QUIESCED. A /S/ or
+  ``PWR_WAKE`` write in the cycle in which the synchronized request is first high (state still
+  RUN) is recorded in a one-cycle register and gives WAKE_PENDING in the first DRAIN cycle; a
+  wake event in any DRAIN cycle leaves DRAIN in that cycle, so no other state is kept. All reasons
   true in the deny cycle are recorded in ``PWR_Q_STATUS`` [10:8], which keeps the last deny's
   reasons until the next deny. A host TVALID after the ingress stopped is a WAKE_PENDING reason
   for as long as it is high.
@@ -353,7 +419,10 @@ Rules where the sections above leave a choice (they bind the RTL and the power t
 * A request that falls in DRAIN (withdrawn before an answer) returns to RUN without accept or
   deny; the stops are released.
 * QUIESCED: only a /S/ seen by the rate adapter or a ``PWR_WAKE`` write raises ``wake``. A host
-  TVALID opens TXQ_HOST (its wake term) with TREADY low and does not raise ``wake``: the host
-  and the power controller are one SoC, and the controller lifts the request before the host
-  sends. ``wake`` falls with the request, with accept.
+  TVALID does not open TXQ_HOST while the ingress stop holds at a boundary (TREADY stays low)
+  and does not raise ``wake``: the host and the power controller are one SoC, and the controller
+  lifts the request before the host sends. The request falling releases the stop, and TVALID
+  then opens TXQ_HOST. TXQ_HOST's idle flag must leave out TVALID on the same condition, or a
+  TVALID that was high when the stop took hold keeps TXQ_HOST (and TXQ_CORE, STATS) open.
+  ``wake`` falls with the request, with accept.
 

@@ -452,12 +452,11 @@ selected, popped, waiting, fetched or in the read pipeline and none is being sel
 cycle (combinational from registers and the stop); the beats already in the core-to-host FIFO
 are delivered while RXCLS_HOST stays open, which the host idle rule above ensures.
 
-Hazard left to the power unit: frames held under the stop while RXCLS_CORE is closed go out only
-when the gate reopens. The wake table of the power page has no term for the stop falling, so
-after RUN with gating enabled for RXCLS_CORE they wait for the next wake (a received frame or a
-register access to the window). A wake term "``pwr_q_stop_egress`` falling" (or a level "frames
-held", which this unit does not drive) is needed in pwr; the unit cannot raise its own wake
-while its clock is stopped.
+Frames held under the stop while RXCLS_CORE is closed go out when the gate reopens: the unit
+cannot raise its own wake while its clock is stopped, so the power unit's wake table has a term
+for the stop falling (resume: RXCLS_CORE runs for a few cycles after ``pwr_q_stop_egress``
+falls, long enough for its registered idle flag to fall when frames are held; power page,
+"Clock gating").
 
 FIFO sizing
 -----------

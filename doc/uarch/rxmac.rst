@@ -422,7 +422,8 @@ between the write of the /S/ word and its read, against the 3 to 4 cycles of the
 second start whose pulse the busy synchronizer drops is inside the first pulse's hold.
 
 Outputs: every one-cycle valid to another unit (``rxm_valid``, ``rxm_ts_take`` to the ungated
-time-stamp unit, ``rxm_verify_rx``/``rxm_respond_rx`` to txmm, both statistics valids) and
+time-stamp unit, ``rxm_verify_rx``/``rxm_respond_rx`` to the power unit's merge-event register, which holds
+them for txmm, both statistics valids) and
 ``rxm_rb_ack`` are ANDed with ``pwr_run_rxmac``, so that each pulse is seen once, in the last
 cycle before the edge that ends it. Since the gate closes only after an idle cycle, in which
 none of these registers is set, the mask never cuts a pulse in practice. ``rxm_pause`` is a

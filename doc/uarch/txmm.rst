@@ -60,7 +60,10 @@ tsel_pmac_map                     in   NC     not used by the merge (the read co
                                               MAC)
 tsel_hold_req                     in   1      hold preemptable transmission (level)
 rxm_verify_rx                     in   1      one cycle: SMD-V mPacket with good mCRC received
+                                              (from pwr's merge-event register,
+                                              ``pwr_mm_verify_rx``, on the merge's first edge)
 rxm_respond_rx                    in   1      one cycle: SMD-R mPacket with good mCRC received
+                                              (``pwr_mm_respond_rx``, likewise)
 txmm_preempt_active               out  1      register: ``MERGE_EN`` and verify state SUCCEEDED or
                                               DISABLED
 txmm_hold_active                  out  1      register: a hold is in effect and no preemptable

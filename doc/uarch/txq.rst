@@ -635,7 +635,8 @@ Two gates (power page, "Clock gating"): TXQ_HOST (``clk_host``: ``vg_txq_host`` 
 side of the host FIFO and of the tail pulse synchronizer) and TXQ_CORE (``clk_core``:
 everything else, the register window included).
 
-* ``txq_host_idle`` (registered): no TVALID, ``en`` set (out of the datapath reset), the host
+* ``txq_host_idle`` (registered): no TVALID (or TVALID held under the ingress stop, which
+  takes nothing), ``en`` set (out of the datapath reset), the host
   FIFO empty as its write side sees it (every beat taken by the core side) and no tail pulse in
   flight. So TXQ_HOST never closes on beats the core side has not read; the core side's wake
   term (TXQ_HOST open) covers the synchronizer delay of the last beat.
@@ -675,8 +676,9 @@ everything else, the register window included).
   falls only at a frame boundary (a frame being sent is taken to its TLAST, its tail discard
   included) and ``txq_ingress_stopped`` is ``stop``. It is formed from registers rather than
   registered itself, so that it reads 1 also when the stop arrives while TXQ_HOST is closed at
-  a boundary. A stopped host with TVALID high is not idle and keeps TXQ_HOST open (the
-  sequencer denies on a new frame's TVALID).
+  a boundary. A stopped host with TVALID high is idle (nothing can be taken) and does not
+  wake TXQ_HOST (the power unit masks its TVALID wake with ``txq_ingress_stopped``); in DRAIN
+  the sequencer still denies on a new frame's TVALID, from its own host-side register.
 * Crossings: the host FIFO and the tail pulse synchronizer have their write side on TXQ_HOST
   and their read side on TXQ_CORE; a closed side only delays the other side's view of its
   pointer or toggle (``wr_full`` stays high, ``rd_empty`` stays set), which is safe in both

@@ -37,7 +37,7 @@ localparam [11:0]  VG_GLB_PWR_CG_HOLD   = 12'h044; // [7:0] idle hold in cycles
 localparam [11:0]  VG_GLB_PWR_CG_STATUS = 12'h048; // [8:0] clock running, [24:16] idle flags
 localparam [11:0]  VG_GLB_PWR_Q_STATUS  = 12'h04c; // [1:0] state, [4] wake, [10:8] deny reason
 localparam [11:0]  VG_GLB_PWR_WAKE      = 12'h050; // [0] W1S: a wake event
-localparam [11:0]  VG_GLB_PWR_Q_BOUND   = 12'h054; // [19:0] drain bound in core cycles
+localparam [11:0]  VG_GLB_PWR_Q_BOUND   = 12'h054; // [19:0] accept bound at the ports, core cycles
 localparam [11:0]  VG_GLB_PWR_Q_TIME    = 12'h058; // [19:0] cycles from request to accept
 localparam integer VG_PWR_CG_HOLD_DEF   = 16; // PWR_CG_HOLD reset value
 // Gate numbers (PWR_CG_EN, PWR_CG_STATUS bits).

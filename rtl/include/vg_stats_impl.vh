@@ -10,8 +10,9 @@ localparam integer VG_SST_B_SLOTS    = 64;  // counters of pipe B per direction
 localparam integer VG_SST_EV_W       = 41;  // event record: len, class, flags, vec
 localparam integer VG_SST_SRC_DEPTH  = 8;   // source FIFO words
 localparam integer VG_SST_MSK_DEPTH  = 4;   // mask FIFO words per pipe
-// Quiet cycles before the idle flag rises: decoder, emitter and the three-stage
-// read-modify-write pipe have then written their last update.
+// Quiet cycles before the idle flag rises (the quiet term already covers the decoders and
+// emitters): the three read-modify-write pipe stages and the write-forwarding register have
+// then written their last update.
 localparam [2:0]   VG_SST_IDLE_CYCLES = 3'd4;
 // Operation kinds at issue.
 localparam [2:0]   VG_SOP_NONE       = 3'd0;

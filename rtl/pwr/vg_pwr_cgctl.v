@@ -5,19 +5,19 @@
 // start-of-frame wake opens RXMAC 5 to 6 clk_core edges after the rate adapter's pulse leaves
 // its source register (3 in the pulse synchronizer, 1 here, the gated edge).
 // Hazards: a gate must not follow a term that it holds up itself, or neither gate could close;
-// RXCLS_CORE and RXCLS_HOST therefore follow each other's busy level (the idle flag low; for
-// RXCLS_HOST also its gating disabled), never each other's enable, so their holds run side by
-// side. The crossing terms are stretched by STRETCH destination cycles (vg_pwr_stretch), so
-// that words written on one side just before it goes idle are seen on the other side before
-// the other side can close. The RX start-of-frame wake is held for RX_WAKE_CYC cycles, longer
-// than any word stays in the rate-adapter FIFO, so that the first word of the frame reaches an
-// RX MAC that runs whatever the hold setting and in DRAIN and QUIESCED, where the hold is
-// skipped. The host-domain copies of PWR_CG_HOLD and PWR_CG_EN are quasi-static levels: a
-// write is seen in clk_host 2 to 3 cycles later, and a hold changing while it crosses can only
-// move one close.
-// Handshakes: none.
+// RXCLS_CORE and RXCLS_HOST therefore follow each other's idle flag low, never each other's
+// enable, so their holds run side by side. The crossing terms are stretched by STRETCH
+// destination cycles (vg_pwr_stretch), so that words written on one side just before it goes
+// idle are seen on the other side before the other side can close. The RX start-of-frame hold
+// (a follow term) lasts longer than any word stays in the rate-adapter FIFO, per configuration
+// and speed, so that the first word of the frame reaches a running RX MAC whatever the hold
+// setting and in DRAIN and QUIESCED, where the hold is skipped. The host-domain copies of
+// PWR_CG_HOLD and PWR_CG_EN are quasi-static levels: a write is seen in clk_host 2 to 3 cycles
+// later, and a hold changing while it crosses can only move one close.
+// Handshakes: mm_ev_q holds a verify / respond event until TXMM runs (gate_run), which takes it.
 module vg_pwr_cgctl #(
-  parameter integer NUM_CLASSES = 8
+  parameter integer NUM_CLASSES = 8,
+  parameter integer HAS_25G     = 1   // rate-adapter FIFO of 32 words (1) or 16 (0)
 ) (
   // clocks and register resets
   input  wire                   clk_core,
@@ -30,24 +30,32 @@ module vg_pwr_cgctl #(
   input  wire [            8:0] cg_en,
   input  wire [            7:0] cg_hold,
   input  wire                   skip_hold,
+  input  wire                   speed_25g,
   // unit idle flags, bit = gate number; bits 0 and 7 in clk_host, the others in clk_core
   input  wire [            8:0] unit_idle,
   // register-access wake per gate (clk_core, from the bridge)
   input  wire [            8:0] rb_wake,
   // wake sources
   input  wire                   s_axis_tx_tvalid,     // clk_host
+  input  wire                   txq_ingress_stopped,  // clk_host
   input  wire                   tsel_tx_wake,
   input  wire                   ra_rx_sof_wake,
   input  wire                   txfr_fc_valid,
   input  wire                   tsel_hold_req,
+  input  wire                   txmm_cfg_hold,
   input  wire                   txmm_hold_active,
   input  wire                   txmm_preempt_active,
   input  wire                   txmm_merge_en,
   input  wire                   txq_exp_valid,
   input  wire                   txq_pre_valid,
   input  wire [NUM_CLASSES-1:0] rxc_fc_xoff,
-  input  wire [            1:0] ra_rs_tx,
+  input  wire                   txfr_fc_auto_en,
   input  wire                   stats_ev_pending,     // statistics time-stamp-unit input register
+  // verify / respond events of the RX MAC, and the merge-event input register to the merge
+  input  wire                   rxm_verify_rx,
+  input  wire                   rxm_respond_rx,
+  output wire                   mm_verify_rx,
+  output wire                   mm_respond_rx,
   // gate enables to vg_clk_gate and gates as applied, each bit in its gate's domain
   output wire [            8:0] gate_en,
   output wire [            8:0] gate_run,
@@ -57,11 +65,24 @@ module vg_pwr_cgctl #(
   output wire [            8:0] idle_core
 );
   `include "vg_regmap.vh"
-  `include "vg_sideband.vh"
+  `include "vg_rx_impl.vh"
   localparam integer NC = NUM_CLASSES;
   localparam integer STRETCH = 4;  // cycles a crossing term (and the resume) is held
-  localparam integer RX_WAKE_CYC = 96;  // > 32 FIFO words at the 10G cadence (80 cycles) + 2
+  // RX start-of-frame hold (power page, "Implementation"): the rate-adapter FIFO's words at the
+  // read cadence (one per cycle at 25G, 2 in 5 at 10G), the 2 output registers, the cycle the
+  // /S/ word is presented and one of margin: 36 at 25G, 84 (gateway) or 44 (sensor) at 10G.
   localparam integer RXW_W = 7;
+  localparam integer RA_WORDS = 1 << ((HAS_25G != 0) ? VG_RA_FIFO_AW_25G : VG_RA_FIFO_AW_10G);
+  localparam integer RXW_25G_I = RA_WORDS + 4;
+  localparam integer RXW_10G_I = (RA_WORDS * 5 + 1) / 2 + 4;
+  localparam [RXW_W-1:0] RXW_25G = RXW_25G_I[RXW_W-1:0];
+  localparam [RXW_W-1:0] RXW_10G = RXW_10G_I[RXW_W-1:0];
+
+  generate
+    if ((HAS_25G != 0 && HAS_25G != 1) || RXW_10G_I >= (1 << RXW_W)) begin : g_bad_has_25g
+      vg_param_error_has_25g u_error ();
+    end
+  endgenerate
 
   // ---------------------------------------------------------------------------------------
   // Crossings
@@ -144,7 +165,9 @@ module vg_pwr_cgctl #(
   );
 
   // ---------------------------------------------------------------------------------------
-  // RX start-of-frame wake, held until the frame's first word has left the rate adapter
+  // RX start-of-frame hold, until the frame's first word has left the rate adapter (a follow
+  // term of RXMAC: it does not restart RXMAC's idle hold). speed_25g changes only under soft
+  // reset.
   // ---------------------------------------------------------------------------------------
   reg [RXW_W-1:0] rxw_cnt_q;
   reg             rxw_q;
@@ -154,7 +177,7 @@ module vg_pwr_cgctl #(
       rxw_cnt_q <= {RXW_W{1'b0}};
       rxw_q     <= 1'b0;
     end else if (ra_rx_sof_wake) begin
-      rxw_cnt_q <= RX_WAKE_CYC[RXW_W-1:0];
+      rxw_cnt_q <= speed_25g ? RXW_25G : RXW_10G;
       rxw_q     <= 1'b1;
     end else if (rxw_q) begin
       rxw_cnt_q <= rxw_cnt_q - 1'b1;
@@ -194,6 +217,28 @@ module vg_pwr_cgctl #(
   );
 
   // ---------------------------------------------------------------------------------------
+  // Merge-event input register (ungated): a verify or respond event of the RX MAC while
+  // MERGE_EN is held until TXMM runs; the merge takes it on that cycle's edge, so it is a
+  // one-cycle event in the merge's clock. A new event of the same kind in that cycle keeps it.
+  // The RX MAC sends the events at least one mPacket apart, never together.
+  // ---------------------------------------------------------------------------------------
+  reg  [1:0] mm_ev_q;  // {respond, verify}
+  wire [1:0] mm_in_w;
+
+  assign mm_in_w = {rxm_respond_rx, rxm_verify_rx} & {2{txmm_merge_en}};
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      mm_ev_q <= 2'b00;
+    end else begin
+      mm_ev_q <= mm_in_w | (mm_ev_q & {2{!gate_run[VG_GATE_TXMM]}});
+    end
+  end
+
+  assign mm_verify_rx  = mm_ev_q[0];
+  assign mm_respond_rx = mm_ev_q[1];
+
+  // ---------------------------------------------------------------------------------------
   // TXFR: flow-control state at the last close
   // ---------------------------------------------------------------------------------------
   reg  [NC-1:0] xoff_close_q;
@@ -208,8 +253,8 @@ module vg_pwr_cgctl #(
   end
 
   // Any class in XOFF keeps the generator refreshing; a change since the close (XON) must be
-  // sent.
-  assign fc_wake_w = (|rxc_fc_xoff) || (rxc_fc_xoff != xoff_close_q);
+  // sent. Only while automatic flow control is on (TXFR_FC_CTRL.AUTO_EN, held while closed).
+  assign fc_wake_w = txfr_fc_auto_en && ((|rxc_fc_xoff) || (rxc_fc_xoff != xoff_close_q));
 
   // ---------------------------------------------------------------------------------------
   // Wake terms per gate (power page, "Clock gating"). The enables of other gates, the busy
@@ -220,7 +265,8 @@ module vg_pwr_cgctl #(
   wire       hold_chg_w;
   wire [8:0] follow_w;
 
-  assign wake_w[VG_GATE_TXQ_HOST]     = s_axis_tx_tvalid;
+  // No host TVALID wake while the quiesce ingress stop holds at a boundary (TREADY stays low).
+  assign wake_w[VG_GATE_TXQ_HOST]     = s_axis_tx_tvalid && !txq_ingress_stopped;
   assign follow_w[VG_GATE_TXQ_HOST]   = 1'b0;
   assign wake_w[VG_GATE_TXQ_CORE]     = rb_wake[VG_GATE_TXQ_CORE];
   assign follow_w[VG_GATE_TXQ_CORE]   = txqh_wake_w || gate_en[VG_GATE_TSEL];
@@ -228,18 +274,17 @@ module vg_pwr_cgctl #(
   assign wake_w[VG_GATE_TSEL]         = (tsel_tx_wake && !skip_hold) || rb_wake[VG_GATE_TSEL];
   assign follow_w[VG_GATE_TSEL]       = gate_en[VG_GATE_TXMM];
   // A hold or release acts only while preemption is active (the merge's own register, which
-  // changes only while TXMM runs); verify and respond events from the RX MAC act only while
-  // MERGE_EN.
-  assign hold_chg_w                   = txmm_preempt_active && (tsel_hold_req != txmm_hold_active);
+  // changes only while TXMM runs); the hold request is tsel_hold_req || TXMM_CTRL.HOLD.
+  assign hold_chg_w = txmm_preempt_active && ((tsel_hold_req || txmm_cfg_hold) != txmm_hold_active);
   assign wake_w[VG_GATE_TXMM]         = txfr_fc_valid || hold_chg_w || txq_exp_valid ||
-                                        txq_pre_valid || rb_wake[VG_GATE_TXMM];
-  assign follow_w[VG_GATE_TXMM]       = gate_en[VG_GATE_RXMAC] && txmm_merge_en;
-  assign wake_w[VG_GATE_TXFR]         = fc_wake_w || (ra_rs_tx != VG_RS_TX_NORMAL) ||
-                                        rb_wake[VG_GATE_TXFR];
+                                        txq_pre_valid || (|mm_ev_q) || rb_wake[VG_GATE_TXMM];
+  assign follow_w[VG_GATE_TXMM]       = 1'b0;
+  // The RS fault reaction runs in the framer's ungated fault stage: no wake term.
+  assign wake_w[VG_GATE_TXFR]         = fc_wake_w || rb_wake[VG_GATE_TXFR];
   assign follow_w[VG_GATE_TXFR]       = gate_en[VG_GATE_TXMM];
-  assign wake_w[VG_GATE_RXMAC]        = ra_rx_sof_wake || rxw_q || rb_wake[VG_GATE_RXMAC];
-  assign follow_w[VG_GATE_RXMAC]      = 1'b0;
-  assign rxch_busy_w = !host_view_w[3] || (!cg_en[VG_GATE_RXCLS_HOST] && !skip_hold);
+  assign wake_w[VG_GATE_RXMAC]        = ra_rx_sof_wake || rb_wake[VG_GATE_RXMAC];
+  assign follow_w[VG_GATE_RXMAC]      = rxw_q;
+  assign rxch_busy_w                  = !host_view_w[3];
   assign wake_w[VG_GATE_RXCLS_CORE]   = rb_wake[VG_GATE_RXCLS_CORE];
   assign follow_w[VG_GATE_RXCLS_CORE] = gate_en[VG_GATE_RXMAC] || rxch_busy_w || resume_w;
   assign wake_w[VG_GATE_RXCLS_HOST]   = 1'b0;

@@ -4,8 +4,8 @@
 // Latency: the request (already synchronized) moves RUN to DRAIN on the next edge; accept or
 // deny rise one edge after the cycle that decides them; a wake event in QUIESCED raises wake on
 // the next edge. The bound follows a MAX_FRAME_LEN or speed change 3 cycles later.
-// Ordering: in DRAIN a deny reason (a wake event of this very cycle included, so that no event
-// falls between the drain and QUIESCED) wins over accept in the same cycle. The bound counter
+// Ordering: in DRAIN a deny reason (a wake event of this very cycle, or of the RUN cycle that saw
+// the request, included) wins over accept; accept waits Q_RTT_CYC DRAIN cycles. The bound counter
 // loads PWR_Q_BOUND - Q_SYNC_CYC - 1, so the accept register rises at most PWR_Q_BOUND -
 // Q_SYNC_CYC cycles after the synchronized request; Q_SYNC_CYC covers the synchronizers outside
 // (request in, accept or deny out), so that the accept at the ports comes within PWR_Q_BOUND.
@@ -57,6 +57,11 @@ module vg_pwr_qseq (
   // controller samples the accept. 9.3, rounded up.
   localparam [BW-1:0] Q_SYNC_CYC = 20'd10;
   localparam [BW-1:0] DRAIN_ADD = MARGIN - Q_SYNC_CYC - 20'd1;  // load of the bound counter
+  // Round trip of the stop to the host side and of the ingress-stopped echo (and the host-side
+  // new-frame register) back: 3 host cycles (4.7 core), one host register (1.6) and 3 core
+  // cycles, 9.3 rounded up. Accept needs this many DRAIN cycles before the deciding one.
+  localparam integer RTT_W = 4;
+  localparam [RTT_W-1:0] Q_RTT_CYC = 4'd10;
 
   // ---------------------------------------------------------------------------------------
   // Drain bound
@@ -96,23 +101,24 @@ module vg_pwr_qseq (
   // ---------------------------------------------------------------------------------------
   // State
   // ---------------------------------------------------------------------------------------
-  reg  [   1:0] state_q;
-  reg  [   1:0] state_nxt;
-  reg  [BW-1:0] cnt_q;  // bound count-down in DRAIN
-  reg  [BW-1:0] tcnt_q;  // cycles since the request, counted to the accept register
-  reg           pend_q;  // a wake event seen in DRAIN
-  wire          bound_out_w;
-  wire          deny_w;
-  wire          accept_w;
-  wire [   2:0] reason_w;
-  wire          wake_ev_w;
+  reg  [      1:0] state_q;
+  reg  [      1:0] state_nxt;
+  reg  [   BW-1:0] cnt_q;  // bound count-down in DRAIN
+  reg  [   BW-1:0] tcnt_q;  // cycles since the request, counted to the accept register
+  reg              pend_q;  // a wake event in the RUN cycle that saw the request
+  reg  [RTT_W-1:0] rtt_q;  // DRAIN cycles before this one, saturating at Q_RTT_CYC
+  wire             bound_out_w;
+  wire             deny_w;
+  wire             accept_w;
+  wire [      2:0] reason_w;
+  wire             wake_ev_w;
 
   assign state       = state_q;
   assign wake_ev_w   = rx_sof_wake || wake_wr;
   assign bound_out_w = (cnt_q == {BW{1'b0}});
   assign reason_w    = {fc_active, bound_out_w, pend_q || wake_ev_w || host_new_frame};
   assign deny_w      = |reason_w;
-  assign accept_w    = gates_closed && ingress_stopped && egress_stopped;
+  assign accept_w    = gates_closed && ingress_stopped && egress_stopped && (rtt_q == Q_RTT_CYC);
 
   always @* begin
     state_nxt = state_q;
@@ -149,20 +155,29 @@ module vg_pwr_qseq (
     end
   end
 
-  // Bound count-down, DRAIN time and the pending wake of the drain.
+  // Bound count-down, DRAIN time and round trip. A wake event in DRAIN leaves DRAIN in that
+  // cycle, so only one of the RUN cycle that saw the request is kept (for the first DRAIN cycle).
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cnt_q  <= {BW{1'b0}};
       tcnt_q <= {BW{1'b0}};
-      pend_q <= 1'b0;
+      rtt_q  <= {RTT_W{1'b0}};
     end else if (state_q == VG_PWR_Q_RUN) begin
       cnt_q  <= drain_q;
       tcnt_q <= {{(BW - 2) {1'b0}}, 2'd2};
-      pend_q <= 1'b0;
+      rtt_q  <= {RTT_W{1'b0}};
     end else if (state_q == VG_PWR_Q_DRAIN) begin
       if (!bound_out_w) cnt_q <= cnt_q - 1'b1;
       if (tcnt_q != TIME_MAX) tcnt_q <= tcnt_q + 1'b1;
-      pend_q <= pend_q || wake_ev_w;
+      if (rtt_q != Q_RTT_CYC) rtt_q <= rtt_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q <= 1'b0;
+    end else begin
+      pend_q <= (state_q == VG_PWR_Q_RUN) && q_req && wake_ev_w;
     end
   end
 

@@ -234,10 +234,12 @@ module vg_tsn_mac #(
   wire [         3:0] txfr_fc_nbytes;
   wire                txfr_fc_sof;
   wire                txfr_fc_eof;
+  wire                txfr_fc_auto_en;
   wire                txmm_fc;
   wire                txmm_preempt_active;
   wire                txmm_hold_active;
   wire                txmm_merge_en;
+  wire                txmm_cfg_hold;
   wire                txmm_exp_done;
   wire                txmm_pre_done;
   wire [         1:0] txmm_irq_ev;
@@ -245,6 +247,8 @@ module vg_tsn_mac #(
   wire                rxm_ts_pmac;
   wire                rxm_verify_rx;
   wire                rxm_respond_rx;
+  wire                pwr_mm_verify_rx;  // rxm_verify_rx held until TXMM runs (pwr)
+  wire                pwr_mm_respond_rx;  // rxm_respond_rx held until TXMM runs (pwr)
   wire [      NC-1:0] rxc_fc_xoff;
   wire [         1:0] tsel_irq_ev;
   wire                stats_rb_ack;
@@ -585,14 +589,19 @@ module vg_tsn_mac #(
     .ra_rx_sof_wake     (ra_rx_sof_wake),
     .txfr_fc_valid      (txfr_fc_valid),
     .tsel_hold_req      (tsel_hold_req),
+    .txmm_cfg_hold      (txmm_cfg_hold),
     .txmm_hold_active   (txmm_hold_active),
     .txmm_preempt_active(txmm_preempt_active),
     .txmm_merge_en      (txmm_merge_en),
     .txq_exp_valid      (txq_exp_valid),
     .txq_pre_valid      (txq_pre_valid),
     .rxc_fc_xoff        (rxc_fc_xoff),
-    .ra_rs_tx           (ra_rs_tx),
+    .txfr_fc_auto_en    (txfr_fc_auto_en),
     .stats_ev_pending   (stats_ev_pending),
+    .rxm_verify_rx      (rxm_verify_rx),
+    .rxm_respond_rx     (rxm_respond_rx),
+    .pwr_mm_verify_rx   (pwr_mm_verify_rx),
+    .pwr_mm_respond_rx  (pwr_mm_respond_rx),
     .pwr_gate_en        (pwr_gate_en),
     .pwr_run            (pwr_run),
     .quiesce_req        (quiesce_req),
@@ -777,11 +786,12 @@ module vg_tsn_mac #(
     .txfr_fc_eof        (txfr_fc_eof),
     .tsel_pmac_map      (tsel_pmac_map),
     .tsel_hold_req      (tsel_hold_req),
-    .rxm_verify_rx      (rxm_verify_rx),
-    .rxm_respond_rx     (rxm_respond_rx),
+    .rxm_verify_rx      (pwr_mm_verify_rx),
+    .rxm_respond_rx     (pwr_mm_respond_rx),
     .txmm_preempt_active(txmm_preempt_active),
     .txmm_hold_active   (txmm_hold_active),
     .txmm_merge_en      (txmm_merge_en),
+    .txmm_cfg_hold      (txmm_cfg_hold),
     .txmm_exp_done      (txmm_exp_done),
     .txmm_pre_done      (txmm_pre_done),
     .txmm_irq_ev        (txmm_irq_ev),
@@ -821,10 +831,12 @@ module vg_tsn_mac #(
     .NUM_CLASSES(NUM_CLASSES)
   ) u_txfr (
     .clk_core         (clk_txfr),
+    .clk_core_aon     (clk_core),
     .dp_rst_core_n    (dp_rst_core_n),
     .rst_core_n       (reg_rst_core_n),
     .pwr_run_txfr     (pwr_run_txfr),
     .txfr_idle        (txfr_idle),
+    .txfr_fc_auto_en  (txfr_fc_auto_en),
     .ptx_col_en       (ptx_col_en),
     .txmm_valid       (txmm_valid),
     .txfr_ready       (txfr_ready),

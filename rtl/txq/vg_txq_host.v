@@ -149,7 +149,10 @@ module vg_txq_host #(
   reg  idle_q;
   wire idle_next;
 
-  assign idle_next = !s_axis_tx_tvalid && h_en_q && hf_wr_empty && !tail_busy && !tail_ev;
+  // TVALID held under the quiesce ingress stop (at a frame boundary) is no work: TREADY stays
+  // low, and the power unit's TVALID wake is masked the same way until the stop is released.
+  assign idle_next = (!s_axis_tx_tvalid || stop_now) && h_en_q && hf_wr_empty && !tail_busy &&
+                     !tail_ev;
 
   always @(posedge clk or negedge dp_rst_n) begin
     if (!dp_rst_n) begin
