@@ -4,9 +4,10 @@
 // machine (vg_pcs_rx_lock), the BER monitor (vg_pcs_rx_ber), and the descrambler, decoder and
 // receive state machine (vg_pcs_rx_dec), which sends one XGMII word per block to the rate
 // adapter, with prx_link_ok telling whether the word was decoded while block locked and not
-// hi_ber (low on the local-fault words sent otherwise). Signal detect is synchronized into both domains; block_lock and hi_ber into
-// clk_core. BER settings come from the register window (vg_pcs_rx_regs) through
-// vg_cdc_handshake; PMA event counts return as deltas (vg_pcs_rx_evacc).
+// hi_ber (low on the local-fault words sent otherwise). Signal detect is synchronized into
+// both domains; block_lock and hi_ber into clk_core. BER settings come from the register
+// window (vg_pcs_rx_regs) through vg_cdc_handshake; PMA event counts return as deltas
+// (vg_pcs_rx_evacc).
 // Latency: the prx_* word of a block is registered 7 clk_rx_pma edges after the edge that
 // registers the line word completing the block (G1, G2, D1, C1, C2, H, O), 8 across the slot
 // without a block.

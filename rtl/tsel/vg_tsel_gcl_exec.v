@@ -377,7 +377,8 @@ module vg_tsel_gcl_exec #(
       ep_q[0] <= 2'd0;
       ep_q[1] <= 2'd0;
     end else begin
-      if (flush_all || (drop_next && !cur_tag) || (at_b && !cur_tag) || (cut_move && !cur_tag)) begin
+      if (flush_all || (drop_next && !cur_tag) || (at_b && !cur_tag) ||
+          (cut_move && !cur_tag)) begin
         ep_q[0] <= ep_q[0] + 2'd1;
       end
       if (flush_all || (drop_next && cur_tag) || (at_b && cur_tag) || (cut_move && cur_tag)) begin

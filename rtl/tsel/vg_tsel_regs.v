@@ -3,10 +3,11 @@
 //
 // Function: the configuration registers (reset by rst_n, kept through a soft reset), the
 // read-only status and operational values, the read and clear of the two list event counters
-// (counted in vg_tsel_gcl, cleared by a write), and the list access port: a write of GCL_ACC_CMD.WRITE is posted as
-// one write of the administrative bank; GCL_RD_* read a buffer refreshed from the addressed
-// entry after each write of GCL_ACC_ADDR and each list write. Refused writes (range, lock,
-// operational bank, pending change) answer with rb_err and change nothing.
+// (counted in vg_tsel_gcl, cleared by a write), and the list access port: a write of
+// GCL_ACC_CMD.WRITE is posted as one write of the administrative bank; GCL_RD_* read a buffer
+// refreshed from the addressed entry after each write of GCL_ACC_ADDR and each list write.
+// Refused writes (range, lock, operational bank, pending change) answer with rb_err and change
+// nothing.
 // Latency: rb_ack one cycle after rb_req; a list access completes within VG_TSEL_SW_WAIT + 3
 // cycles. Handshakes: core register bus, one access at a time; sw_req held until sw_done.
 // Power: busy is 1 while a list write or a buffer refresh is posted and not yet started (the

@@ -6,8 +6,8 @@
 // constants A + c + j * 10^9 (carry c in 0..1, j in -1..2, j = 2 only for a step); the clock
 // stage adds all eight to ns and the four seconds constants to the seconds in parallel with
 // the fraction add, then the fraction carry picks c and the signs pick j (selects only after
-// the adders). A set loads the time with a zero fraction. PPS: pps_out rises with the first cycle of a second reached by
-// counting and stays high for pps_width cycles (0 acts as 1).
+// the adders). A set loads the time with a zero fraction. PPS: pps_out rises with the first
+// cycle of a second reached by counting and stays high for pps_width cycles (0 acts as 1).
 // Latency: set_go or step_go in cycle n (a registered pulse) changes the time shown in cycle
 // n + 2, with time_step high in that cycle; an incr change is used from the next cycle on.
 // Handshakes: none (set_go and step_go are one-cycle pulses; set wins).
