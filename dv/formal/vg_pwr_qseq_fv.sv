@@ -4,15 +4,22 @@
 // one expression, clocked, on values registered here where a property looks one cycle back.
 // Each one has a concurrent twin in dv/sva/vg_pwr_qseq_sva.sv (named after the "a_" label).
 // Counted here from the page, not from the design: the bound taken in the last RUN cycle
-// (bound_run), the DRAIN cycles before this one (drain_cnt), and a wake event seen earlier in
-// this DRAIN (wake_seen). In a DRAIN cycle the deny reasons are then
+// (bound_run), the DRAIN cycles before this one (drain_cnt), and a wake event (/S/ or PWR_WAKE)
+// seen after the request: in the RUN cycle in which the request is high (the cycle that first
+// sees it, which moves to DRAIN) or in an earlier cycle of this DRAIN (wake_seen). In a DRAIN
+// cycle the deny reasons are then
 //   WAKE_PENDING: wake_seen, /S/ seen, PWR_WAKE written or host TVALID after the ingress stop;
 //   BOUND:        this is the (bound_run - Q_SYNC_CYC)-th DRAIN cycle;
-//   FC_ACTIVE:    some rxc_fc_xoff bit set.
+//   FC_ACTIVE:    the cell's fc_active input (the page's FC_ACTIVE, formed outside the cell:
+//                 some rxc_fc_xoff bit set while automatic flow control is on);
+// and the block counts as drained when every gate is closed, the ingress and the egress have
+// stopped and at least Q_RTT_CYC DRAIN cycles came before this one.
 // PROPS selects the property group of a task: 0 the state, handshake, reason and wake
 // properties, 1 the bound (PWR_Q_BOUND from MAX_FRAME_LEN and the speed) and the accept time.
 // Q_SYNC_CYC is the page's synchronizer allowance (10 core cycles): the bound counter reaches
-// zero in the (PWR_Q_BOUND - Q_SYNC_CYC)-th DRAIN cycle, which denies with BOUND.
+// zero in the (PWR_Q_BOUND - Q_SYNC_CYC)-th DRAIN cycle, which denies with BOUND. Q_RTT_CYC is
+// the page's round trip of the ingress stop (10 core cycles), the DRAIN cycles an accept needs
+// before the deciding one.
 // Lint waivers: the harness registers start from declared initial values, which the formal
 // tools take as the initial state (PROCASSINIT); rst_n is the cell's asynchronous reset and a
 // sampled input of the harness (SYNCASYNCNET).
@@ -20,7 +27,8 @@
 /* verilator lint_off SYNCASYNCNET */
 module vg_pwr_qseq_fv #(
   parameter int PROPS      = 0,
-  parameter int Q_SYNC_CYC = 10
+  parameter int Q_SYNC_CYC = 10,
+  parameter int Q_RTT_CYC  = 10
 ) (
   input logic        clk,
   input logic        rst_n,
@@ -82,7 +90,7 @@ module vg_pwr_qseq_fv #(
   // ---- counted from the page ----
   logic [BW-1:0] bound_run;  // PWR_Q_BOUND as loaded in the last RUN cycle
   logic [BW-1:0] drain_cnt;  // DRAIN cycles before this one
-  logic          wake_seen;  // a wake event in an earlier cycle of this DRAIN
+  logic          wake_seen;  // a wake event in the request's RUN cycle or earlier in this DRAIN
 
   wire           in_run = (state == VG_PWR_Q_RUN);
   wire           in_drain = (state == VG_PWR_Q_DRAIN);
@@ -94,17 +102,25 @@ module vg_pwr_qseq_fv #(
   wire  [  BW:0] drain_ext = {1'b0, drain_cnt} + (BW + 1)'(Q_SYNC_CYC);
   wire           r_bound = (drain_ext + 1'b1 == {1'b0, bound_run});
   wire           r_fc = fc_active;
-  wire           drained = gates_closed && ingress_stopped && egress_stopped;
+  wire           rtt_done = (drain_cnt >= BW'(Q_RTT_CYC));
+  wire           drained = gates_closed && ingress_stopped && egress_stopped && rtt_done;
 
   always @(posedge clk) begin
     if (!rst_n || in_run) begin
       bound_run <= bound_q;
       drain_cnt <= '0;
-      wake_seen <= 1'b0;
     end else if (in_drain) begin
       if (drain_cnt != CNT_MAX) drain_cnt <= drain_cnt + 1'b1;
-      wake_seen <= wake_seen || wake_ev;
     end
+  end
+
+  // A wake event in the RUN cycle with the request high counts for the first DRAIN cycle, one in
+  // a DRAIN cycle for the rest of this DRAIN.
+  always @(posedge clk) begin
+    if (!rst_n) wake_seen <= 1'b0;
+    else if (in_run) wake_seen <= q_req && wake_ev;
+    else if (in_drain) wake_seen <= wake_seen || wake_ev;
+    else wake_seen <= 1'b0;
   end
 
   // PWR_Q_BOUND from the page: (L + 20) / 8 at 25G, (L + 20) * 5 / 16 at 10G, rounded up, plus
@@ -196,25 +212,28 @@ module vg_pwr_qseq_fv #(
       assert (!past_ok || !was_run || state == (req_q ? VG_PWR_Q_DRAIN : VG_PWR_Q_RUN));
       // a_drain_withdrawn: a request that falls in DRAIN returns to RUN without an answer
       assert (!past_ok || !was_drain || req_q || in_run);
-      // a_drain_deny: in DRAIN a WAKE_PENDING or FC_ACTIVE reason denies, over accept
+      // a_drain_deny: in DRAIN a WAKE_PENDING (a wake event of the request's RUN cycle
+      // included) or FC_ACTIVE reason denies, over accept
       assert (!past_ok || !was_drain || !req_q || !(r_wake_q || r_fc_q) || in_denied);
-      // a_drain_accept: in DRAIN with neither of those reasons, drained accepts (or BOUND
+      // a_drain_accept: in DRAIN with neither of those reasons, drained (every gate closed,
+      // ingress and egress stopped, at least Q_RTT_CYC DRAIN cycles before) accepts (or BOUND
       // denies: proved in the bound task)
       assert (!past_ok || !was_drain || !req_q || r_wake_q || r_fc_q || !drained_q ||
               in_quiesced || in_denied);
-      // a_drain_stay: in DRAIN with neither reason and not drained, DRAIN goes on (or BOUND
-      // denies)
+      // a_drain_stay: in DRAIN with neither reason and not drained (a drain input low, or
+      // fewer than Q_RTT_CYC DRAIN cycles before), DRAIN goes on (or BOUND denies)
       assert (!past_ok || !was_drain || !req_q || r_wake_q || r_fc_q || drained_q ||
               in_drain || in_denied);
       // a_answer_held: QUIESCED and DENIED stay while the request is high, then RUN
       assert (!past_ok || !was_answered || state == (req_q ? state_q : VG_PWR_Q_RUN));
-      // a_accept_rise: accept rises only from DRAIN, with the request, drained, and no
-      // WAKE_PENDING or FC_ACTIVE reason (no BOUND: the bound task)
+      // a_accept_rise: accept rises only from DRAIN, with the request, drained (the round trip
+      // included), and no WAKE_PENDING or FC_ACTIVE reason (no BOUND: the bound task)
       assert (!past_ok || !accept_rose || (was_drain && req_q && drained_q && !r_wake_q &&
                                             !r_fc_q));
       // a_deny_rise: deny rises only from DRAIN, with the request and some reason; the
-      // WAKE_PENDING and FC_ACTIVE bits recorded are those of the deciding cycle (BOUND: the
-      // bound task)
+      // WAKE_PENDING and FC_ACTIVE bits recorded are those of the deciding cycle, WAKE_PENDING
+      // with a wake event of the request's RUN cycle in the first DRAIN cycle (BOUND: the bound
+      // task)
       assert (!past_ok || !deny_rose || (was_drain && req_q && reason_q != 3'd0 &&
                                           reason_q[0] == r_wake_q && reason_q[2] == r_fc_q));
       // a_reason_keep: the recorded reasons change only at a deny

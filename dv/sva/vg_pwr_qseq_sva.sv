@@ -2,17 +2,21 @@
 // vg_pwr_qseq by dv/sva/pwr_ctl_bind.sv. Concurrent twins of the proved properties of
 // dv/formal/vg_pwr_qseq_fv.sv (same "a_" labels): states and their outputs, the moves of RUN,
 // DRAIN, QUIESCED and DENIED, accept and deny never together, accept only from DRAIN with the
-// request, the drain inputs and no deny reason, deny only from DRAIN with a reason and the
-// reasons of that cycle recorded, QUIESCED and DENIED left only after the request falls, wake
-// only while QUIESCED, the interrupt events, PWR_Q_BOUND from MAX_FRAME_LEN and the speed, the
-// drain no longer than the bound, BOUND in the (PWR_Q_BOUND - Q_SYNC_CYC)-th DRAIN cycle and
-// the accept time.
+// request, the drain inputs, at least Q_RTT_CYC DRAIN cycles before and no deny reason, deny
+// only from DRAIN with a reason and the reasons of that cycle recorded (a wake event of the
+// RUN cycle that saw the request is WAKE_PENDING in the first DRAIN cycle), QUIESCED and
+// DENIED left only after the request falls, wake only while QUIESCED, the interrupt events,
+// PWR_Q_BOUND from MAX_FRAME_LEN and the speed, the drain no longer than the bound, BOUND in the
+// (PWR_Q_BOUND - Q_SYNC_CYC)-th DRAIN cycle and the accept time.
 // Counted here from the page: the bound loaded in the last RUN cycle (bound_run), the DRAIN
-// cycles before this one (drain_cnt), and a wake event earlier in this DRAIN (wake_seen).
-// Q_SYNC_CYC: the page's synchronizer allowance (10 core cycles), by which the drain is
-// shorter than PWR_Q_BOUND.
+// cycles before this one (drain_cnt), and a wake event (/S/ or PWR_WAKE) in the RUN cycle with
+// the request high or earlier in this DRAIN (wake_seen). fc_active is the page's FC_ACTIVE,
+// formed outside the cell. Q_SYNC_CYC: the page's synchronizer allowance (10 core cycles), by
+// which the drain is shorter than PWR_Q_BOUND. Q_RTT_CYC: the page's round trip of the ingress
+// stop (10 core cycles), the DRAIN cycles an accept needs before the deciding one.
 module vg_pwr_qseq_sva #(
-  parameter int Q_SYNC_CYC = 10
+  parameter int Q_SYNC_CYC = 10,
+  parameter int Q_RTT_CYC  = 10
 ) (
   // clock and reset
   input logic        clk,
@@ -61,17 +65,25 @@ module vg_pwr_qseq_sva #(
   wire  [  BW:0] drain_ext = {1'b0, drain_cnt} + (BW + 1)'(Q_SYNC_CYC);
   wire           r_bound = (drain_ext + 1'b1 == {1'b0, bound_run});
   wire           r_fc = fc_active;
-  wire           drained = gates_closed && ingress_stopped && egress_stopped;
+  wire           rtt_done = (drain_cnt >= BW'(Q_RTT_CYC));
+  wire           drained = gates_closed && ingress_stopped && egress_stopped && rtt_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n || in_run) begin
       bound_run <= bound_q;
       drain_cnt <= '0;
-      wake_seen <= 1'b0;
     end else if (in_drain) begin
       if (drain_cnt != CNT_MAX) drain_cnt <= drain_cnt + 1'b1;
-      wake_seen <= wake_seen || wake_ev;
     end
+  end
+
+  // A wake event in the RUN cycle with the request high counts for the first DRAIN cycle, one in
+  // a DRAIN cycle for the rest of this DRAIN.
+  always_ff @(posedge clk) begin
+    if (!rst_n) wake_seen <= 1'b0;
+    else if (in_run) wake_seen <= q_req && wake_ev;
+    else if (in_drain) wake_seen <= wake_seen || wake_ev;
+    else wake_seen <= 1'b0;
   end
 
   // PWR_Q_BOUND from the page, from MAX_FRAME_LEN three cycles back and the speed two back.
@@ -139,7 +151,7 @@ module vg_pwr_qseq_sva #(
   a_drain_accept :
   assert property (@(posedge clk) disable iff (!rst_n)
       in_drain && q_req && !r_wake && !r_fc && drained |=> in_quiesced || in_denied)
-  else $error("vg_pwr_qseq_sva: drained without a reason, state %0d next", state);
+  else $error("vg_pwr_qseq_sva: drained, round trip done, no reason, state %0d next", state);
 
   a_drain_stay :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -28,7 +28,7 @@ module vg_pwr_qseq (
   input  wire        rx_sof_wake,      // rate adapter saw /S/ (pulse)
   input  wire        wake_wr,          // PWR_WAKE written with bit 0 set (pulse)
   input  wire        host_new_frame,   // host TVALID after the ingress stopped, synchronized
-  input  wire        fc_active,        // some rxc_fc_xoff bit set
+  input  wire        fc_active,        // some rxc_fc_xoff bit set while txfr_fc_auto_en
   // bound inputs
   input  wire [13:0] max_len,
   input  wire        speed_25g,

@@ -8,7 +8,10 @@
 // twins of the formal proof: a firing one stops the run with $error. The bench counts, from the
 // ports, the cases those properties speak of (accepts, denies by each reason and by several,
 // denies by the bound alone, drained in the bound cycle, withdrawn drains, wakes by /S/ and by
-// PWR_WAKE, a bound change inside a round, reset in DRAIN) and fails if one was never reached.
+// PWR_WAKE, a bound change inside a round, reset in DRAIN, a wake event in the RUN cycle that
+// sees the request with no other reason in the first DRAIN cycle, drained with no reason before
+// the page's round trip of Q_RTT_CYC (10) DRAIN cycles, accepts in the first cycle the round
+// trip allows) and fails if one was never reached.
 // Inputs change on the falling edge; the counts are taken at the rising edge.
 // Prints TEST PASSED or TEST FAILED: <reason>.
 // Lint waivers for this bench: monitors count with blocking assignments at clock edges
@@ -23,6 +26,7 @@ module tb_pwrunit_qseq;
   localparam int ROUNDS = 1500;
   localparam int WATCHDOG_CYCLES = 5_000_000;
   localparam int MIN_CASES = 5;
+  localparam int Q_RTT_CYC = 10;  // the page's round trip: DRAIN cycles before an accept
 
   logic        clk;
   logic        rst_n;
@@ -91,6 +95,11 @@ module tb_pwrunit_qseq;
   int            n_bound_change;  // PWR_Q_BOUND changed while not in RUN
   int            n_reset_drain;
   int            n_bound_drained;  // deny with BOUND in a cycle in which the block was drained
+  int            n_first_wake;  // first DRAIN cycle: only the RUN cycle's wake event as reason
+  int            n_drained_early;  // drained, no reason, fewer than Q_RTT_CYC DRAIN cycles before
+  int            n_accept_rtt;  // accept decided with exactly Q_RTT_CYC DRAIN cycles before
+  int            drain_cyc;  // DRAIN cycles before this one
+  logic          run_wake_prev;  // a wake event in the RUN cycle with the request high
   logic          drained_prev;
   longint        cycles;
   logic   [ 1:0] state_prev;
@@ -117,7 +126,16 @@ module tb_pwrunit_qseq;
       if (wake_q && !wake_prev && sof_prev) n_wake_sof++;
       if (wake_q && !wake_prev && wr_prev && !sof_prev) n_wake_wr++;
       if (state != VG_PWR_Q_RUN && bound_q != bound_prev) n_bound_change++;
+      if (accept_q && !accept_prev && time_q == 20'(Q_RTT_CYC + 2)) n_accept_rtt++;
+      if (state == VG_PWR_Q_DRAIN && q_req && !fc_active && !host_new_frame) begin
+        if (run_wake_prev && !rx_sof_wake && !wake_wr) n_first_wake++;
+        if (!run_wake_prev && !rx_sof_wake && !wake_wr && drain_cyc < Q_RTT_CYC &&
+            gates_closed && ingress_stopped && egress_stopped)
+          n_drained_early++;
+      end
     end
+    run_wake_prev = rst_n && state == VG_PWR_Q_RUN && q_req && (rx_sof_wake || wake_wr);
+    drain_cyc = (rst_n && state == VG_PWR_Q_DRAIN) ? drain_cyc + 1 : 0;
     if (!rst_n && rst_prev && state_prev == VG_PWR_Q_DRAIN) n_reset_drain++;
     state_prev  = state;
     accept_prev = accept_q;
@@ -230,6 +248,11 @@ module tb_pwrunit_qseq;
       r_drain_at = round_cyc + int'(bound_q) - 10 + $urandom_range(0, 3) - 2;
     end
     q_req = 1'b1;
+    // in some rounds a wake event in the RUN cycle that first sees the request
+    if ($urandom_range(0, 7) == 0) begin
+      if ($urandom_range(0, 1) == 0) rx_sof_wake = 1'b1;
+      else wake_wr = 1'b1;
+    end
     limit = 20000;
     while (!(accept_q || deny_q) && limit > 0) begin
       drive_cycle(1'b0);
@@ -258,6 +281,11 @@ module tb_pwrunit_qseq;
     n_bound_change    = 0;
     n_reset_drain     = 0;
     n_bound_drained   = 0;
+    n_first_wake      = 0;
+    n_drained_early   = 0;
+    n_accept_rtt      = 0;
+    drain_cyc         = 0;
+    run_wake_prev     = 1'b0;
     drained_prev      = 1'b0;
     cycles            = 0;
     state_prev        = VG_PWR_Q_RUN;
@@ -298,12 +326,14 @@ module tb_pwrunit_qseq;
              n_accept, n_deny_wake, n_deny_bound_only, n_deny_fc, n_deny_multi);
     $display("cases: withdrawn %0d wake_sof %0d wake_wr %0d bound_change %0d reset_drain %0d",
              n_withdrawn, n_wake_sof, n_wake_wr, n_bound_change, n_reset_drain);
-    $display("cases: bound_drained %0d", n_bound_drained);
+    $display("cases: bound_drained %0d first_wake %0d drained_early %0d accept_rtt %0d",
+             n_bound_drained, n_first_wake, n_drained_early, n_accept_rtt);
     $display("cycles %0d", cycles);
     if (n_accept < MIN_CASES || n_deny_wake < MIN_CASES || n_deny_bound_only < MIN_CASES ||
         n_deny_fc < MIN_CASES || n_deny_multi < MIN_CASES || n_withdrawn < MIN_CASES ||
         n_wake_sof < MIN_CASES || n_wake_wr < MIN_CASES || n_bound_change < 1 ||
-        n_reset_drain < 1 || n_bound_drained < MIN_CASES) begin
+        n_reset_drain < 1 || n_bound_drained < MIN_CASES || n_first_wake < MIN_CASES ||
+        n_drained_early < MIN_CASES || n_accept_rtt < MIN_CASES) begin
       $display("TEST FAILED: a case of the properties was not reached (counts above)");
     end else begin
       $display("TEST PASSED");
