@@ -95,17 +95,18 @@ class vg_pwr_model;
 
   // Gates that can stop with PWR_CG_EN = m (power page, wake terms): a gate whose wake terms
   // include the enable of a gate held open stays open too. TXQ_CORE: TXQ_HOST and TSEL;
-  // TSEL: TXMM; TXFR: TXMM; RXCLS_CORE: RXMAC and RXCLS_HOST; RXCLS_HOST: RXCLS_CORE; STATS:
-  // TXQ_CORE, TXMM, TXFR, RXMAC, RXCLS_CORE. RXMAC opens TXMM only while MERGE_EN, which the
-  // power tests leave at 0.
+  // TSEL: TXMM; TXFR: TXMM; RXCLS_CORE: RXMAC; STATS: TXQ_CORE, TXMM, TXFR, RXMAC,
+  // RXCLS_CORE. RXCLS_CORE and RXCLS_HOST follow each other's idle flag, never the other's
+  // enable or PWR_CG_EN bit, so a gate of the two that is held open does not hold the other.
+  // RXMAC is no wake of TXMM (received frames open TXMM only through the merge-event input,
+  // for a verify or respond event).
   static function bit [8:0] closable(bit [8:0] m);
     bit [8:0] c = m;
     for (int it = 0; it < NG; it++) begin
       if (!c[G_TXQ_HOST] || !c[G_TSEL]) c[G_TXQ_CORE] = 1'b0;
       if (!c[G_TXMM]) c[G_TSEL] = 1'b0;
       if (!c[G_TXMM]) c[G_TXFR] = 1'b0;
-      if (!c[G_RXMAC] || !c[G_RXCLS_HOST]) c[G_RXCLS_CORE] = 1'b0;
-      if (!c[G_RXCLS_CORE]) c[G_RXCLS_HOST] = 1'b0;
+      if (!c[G_RXMAC]) c[G_RXCLS_CORE] = 1'b0;
       if (!c[G_TXQ_CORE] || !c[G_TXMM] || !c[G_TXFR] || !c[G_RXMAC] || !c[G_RXCLS_CORE])
         c[G_STATS] = 1'b0;
     end

@@ -8,12 +8,13 @@
 //   gates and gaps is cg_off_cycles_max, which must not exceed off_limit (the requirement's
 //   64 core cycles at the reset hold). A gate still running at the end of such a gap fails.
 //   A gap is judged at the first stimulus that may open a gate (host TVALID, an APB access, a
-//   partner frame, the fall of the quiesce request), which also restarts the idle time; a gap
-//   that ends with output alone (a host RX or completion beat, a TX line frame) had work in
-//   flight and is not judged. A partner frame is activity from its first word on the RX line
-//   until its last word has left the rate adapter for the RX MAC (the PCS and the rate adapter
-//   are not gated; the power page's idle moment). The fall of the quiesce request releases
-//   the stops, and the units reopen for the frames the stops held: a gap ends there.
+//   partner frame, the fall of the quiesce request or the rise of deny), which also restarts
+//   the idle time; a gap that ends with output alone (a host RX or completion beat, a TX line
+//   frame) had work in flight and is not judged. A partner frame is activity from its first
+//   word on the RX line until its last word has left the rate adapter for the RX MAC (the PCS
+//   and the rate adapter are not gated; the power page's idle moment). The fall of the quiesce
+//   request and a deny release the stops, and the units reopen for the frames the stops held:
+//   a gap ends there.
 // - dft_cg_test_en high: every gate runs (from settle_until on).
 // - Gates with PWR_CG_EN 0 (cg_en_mask) never stop while the sequencer runs (q_active 0),
 //   from settle_until on (after a change of the mask). A gate enabled but held open by the
@@ -55,6 +56,7 @@ class vg_pwr_checker;
   bit                gap_open = 1'b0;
   string             gap_end_why = "";
   bit                req_prev = 1'b0;
+  bit                deny_prev = 1'b0;
 
   function new(string name, vg_env env);
     this.name = name;
@@ -151,8 +153,9 @@ class vg_pwr_checker;
       // work in flight (a received frame on its way to the host).
       stim = vif.host_tx_valid === 1'b1 || vif.apb_busy === 1'b1 ||
           !env.serdes.lp.framer.idle() || vif.rx_ra_busy === 1'b1 ||
-          (req_prev && vif.quiesce_req !== 1'b1);
+          (req_prev && vif.quiesce_req !== 1'b1) || (!deny_prev && vif.quiesce_deny === 1'b1);
       req_prev = vif.quiesce_req === 1'b1;
+      deny_prev = vif.quiesce_deny === 1'b1;
       outp = vif.host_tx_beat === 1'b1 || vif.host_rx_beat === 1'b1 ||
           vif.cpl_beat === 1'b1 || line_busy();
       if (gap_open && (stim || outp))

@@ -8,8 +8,18 @@
 // of the interfaces page. Properties (dv/sva/pwr_bind.sv lists the gate of each end):
 // - a_*: a word transfer (valid && ready) or a one-cycle pulse without ready happens only in a
 //   cycle where the pwr_run of both ends is 1 (the pwr_run of a never-gated end is 1);
-// - a_xgmii_tx_idle: on a ptx_col_en cycle with TXFR stopped the framer shows an idle word
-//   without ts_mark (the encoder takes a word on every ptx_col_en, the framer does not move);
+// - a_xgmii_tx_idle: on a ptx_col_en cycle with TXFR stopped the framer shows no timestamp
+//   mark and exactly the word the RS fault state (ra_rs_tx) asks for between frames: two
+//   remote-fault ordered sets while it is send remote fault, else the idle word (TX framer
+//   page, "Fault reaction": the fault stage on the ungated clock replaces the closed framer's
+//   idle words). After a change of the state, the first two ptx_col_en cycles at or after it
+//   may show either word (the stage's registers follow the state one word late);
+// - a_mm_*: merge-event input (power page, "Clock gating"): a verify or respond event of the
+//   RX MAC while MERGE_EN is in pwr's register (pwr_mm_verify_rx / pwr_mm_respond_rx, read by
+//   upward name from vg_tsn_mac) in the next cycle, the register holds until a cycle with
+//   TXMM running (the merge takes it there), rises only after such an event, and is taken
+//   within MM_TAKE_MAX cycles of the event (it is a TXMM wake term: enable one cycle after
+//   the term, first edge one cycle later, plus one of margin);
 // - a_ra_frame_word: a word of a frame on the RX line section (from its /S/ to the next word
 //   with a control character, the /T/ or /E/) arrives on ra_col_en only while RXMAC runs
 //   (words have no ready);
@@ -17,7 +27,8 @@
 //   after every cycle in which the enable of the gate that is its follow term is 1 (the term
 //   opens it on the next cycle and keeps it open one cycle past the source's last edge). The
 //   terms are enables, not pwr_run: with dft_cg_test_en every pwr_run is 1 whatever the
-//   enables, and all gates may stop together when it falls.
+//   enables, and all gates may stop together when it falls. RXMAC is no follow term of TXMM
+//   (received frames open TXMM only through the merge-event input).
 // The host streams and the register bus are checked by vg_pwr_xfer_sva, not here. With
 // +PWR_HS_SVA_STATS the checker prints, per interface, the transfers and the cycles in which
 // at least one end was stopped (the cycles in which a property could fail).
@@ -91,6 +102,14 @@ module vg_pwr_hs_sva (
   localparam logic [7:0] XG_START = 8'hfb;  // /S/
   localparam logic [63:0] XG_IDLE_D = {8{XG_IDLE}};
   localparam logic [7:0] XG_IDLE_C = 8'hff;
+  // Remote fault ordered set (IEEE 802.3 Clause 46, sequence ordered set: /Q/ 0x9C, then 0x00,
+  // 0x00, 0x02) in lanes 0..3 and again in lanes 4..7.
+  localparam logic [63:0] XG_RF_D = 64'h0200_009c_0200_009c;
+  localparam logic [7:0] XG_RF_C = 8'h11;
+  // ra_rs_tx encoding (interfaces page, "Fault reaction"): 1 = send remote fault.
+  localparam logic [1:0] RS_SEND_RF = 2'd1;
+  // Cycles from a verify/respond event to the cycle in which TXMM takes it (see above).
+  localparam int MM_TAKE_MAX = 4;
 
   wire rst_all_n = rst_n && dp_rst_n;
 
@@ -176,16 +195,91 @@ module vg_pwr_hs_sva (
       txmm_pre_done |-> run_txmm && run_tsel)
   else $error("vg_pwr_hs_sva: txmm_pre_done with TXMM %0d TSEL %0d", run_txmm, run_tsel);
 
-  // The events reach the merge only while MERGE_EN (txmm_merge_en, interfaces page).
+  // The events go to pwr's merge-event input register (ungated) and enter it only while
+  // MERGE_EN (txmm_merge_en, interfaces page); the RX MAC end must run.
   a_verify_rx :
   assert property (@(posedge clk) disable iff (!rst_all_n)
-      rxm_verify_rx && txmm_merge_en |-> run_rxmac && run_txmm)
-  else $error("vg_pwr_hs_sva: rxm_verify_rx with RXMAC %0d TXMM %0d", run_rxmac, run_txmm);
+      rxm_verify_rx && txmm_merge_en |-> run_rxmac)
+  else $error("vg_pwr_hs_sva: rxm_verify_rx with RXMAC stopped");
 
   a_respond_rx :
   assert property (@(posedge clk) disable iff (!rst_all_n)
-      rxm_respond_rx && txmm_merge_en |-> run_rxmac && run_txmm)
-  else $error("vg_pwr_hs_sva: rxm_respond_rx with RXMAC %0d TXMM %0d", run_rxmac, run_txmm);
+      rxm_respond_rx && txmm_merge_en |-> run_rxmac)
+  else $error("vg_pwr_hs_sva: rxm_respond_rx with RXMAC stopped");
+
+  // ---- merge-event input register, pwr to txmm ----
+  wire mm_ver_q = vg_tsn_mac.pwr_mm_verify_rx;
+  wire mm_rsp_q = vg_tsn_mac.pwr_mm_respond_rx;
+  wire ev_ver = rxm_verify_rx && txmm_merge_en;
+  wire ev_rsp = rxm_respond_rx && txmm_merge_en;
+  logic ev_ver_d;
+  logic ev_rsp_d;
+  int unsigned mm_ver_age;
+  int unsigned mm_rsp_age;
+
+  always_ff @(posedge clk or negedge rst_all_n) begin
+    if (!rst_all_n) begin
+      ev_ver_d <= 1'b0;
+      ev_rsp_d <= 1'b0;
+      mm_ver_age <= 0;
+      mm_rsp_age <= 0;
+    end else begin
+      ev_ver_d <= ev_ver;
+      ev_rsp_d <= ev_rsp;
+      // Cycles since the oldest event not yet taken by TXMM (0: none pending).
+      if (mm_ver_age != 0 && !(mm_ver_q && run_txmm)) mm_ver_age <= mm_ver_age + 1;
+      else if (ev_ver) mm_ver_age <= 1;
+      else mm_ver_age <= 0;
+      if (mm_rsp_age != 0 && !(mm_rsp_q && run_txmm)) mm_rsp_age <= mm_rsp_age + 1;
+      else if (ev_rsp) mm_rsp_age <= 1;
+      else mm_rsp_age <= 0;
+    end
+  end
+
+  a_mm_verify_capture :
+  assert property (@(posedge clk) disable iff (!rst_all_n) ev_ver |=> mm_ver_q)
+  else $error("vg_pwr_hs_sva: verify event with MERGE_EN not in the merge-event register");
+
+  a_mm_respond_capture :
+  assert property (@(posedge clk) disable iff (!rst_all_n) ev_rsp |=> mm_rsp_q)
+  else $error("vg_pwr_hs_sva: respond event with MERGE_EN not in the merge-event register");
+
+  a_mm_verify_held :
+  assert property (@(posedge clk) disable iff (!rst_all_n) mm_ver_q && !run_txmm |=> mm_ver_q)
+  else $error("vg_pwr_hs_sva: merge-event verify register dropped before TXMM ran");
+
+  a_mm_respond_held :
+  assert property (@(posedge clk) disable iff (!rst_all_n) mm_rsp_q && !run_txmm |=> mm_rsp_q)
+  else $error("vg_pwr_hs_sva: merge-event respond register dropped before TXMM ran");
+
+  // Taken means one cycle at the merge: cleared after a TXMM cycle unless a new event came.
+  a_mm_verify_once :
+  assert property (@(posedge clk) disable iff (!rst_all_n)
+      mm_ver_q && run_txmm && !ev_ver |=> !mm_ver_q)
+  else $error("vg_pwr_hs_sva: merge-event verify register still set after TXMM took it");
+
+  a_mm_respond_once :
+  assert property (@(posedge clk) disable iff (!rst_all_n)
+      mm_rsp_q && run_txmm && !ev_rsp |=> !mm_rsp_q)
+  else $error("vg_pwr_hs_sva: merge-event respond register still set after TXMM took it");
+
+  a_mm_verify_source :
+  assert property (@(posedge clk) disable iff (!rst_all_n) mm_ver_q |-> ev_ver_d || $past(
+      mm_ver_q && !run_txmm))
+  else $error("vg_pwr_hs_sva: merge-event verify register set without a verify event");
+
+  a_mm_respond_source :
+  assert property (@(posedge clk) disable iff (!rst_all_n) mm_rsp_q |-> ev_rsp_d || $past(
+      mm_rsp_q && !run_txmm))
+  else $error("vg_pwr_hs_sva: merge-event respond register set without a respond event");
+
+  a_mm_verify_bound :
+  assert property (@(posedge clk) disable iff (!rst_all_n) mm_ver_age <= MM_TAKE_MAX)
+  else $error("vg_pwr_hs_sva: verify event not taken by TXMM within %0d cycles", MM_TAKE_MAX);
+
+  a_mm_respond_bound :
+  assert property (@(posedge clk) disable iff (!rst_all_n) mm_rsp_age <= MM_TAKE_MAX)
+  else $error("vg_pwr_hs_sva: respond event not taken by TXMM within %0d cycles", MM_TAKE_MAX);
 
   a_mpkt_word :
   assert property (@(posedge clk) disable iff (!rst_all_n)
@@ -198,15 +292,41 @@ module vg_pwr_hs_sva (
   else
     $error("vg_pwr_hs_sva: MAC control word taken with TXFR %0d TXMM %0d", run_txfr, run_txmm);
 
+  // RS fault state as the checker sees it: send remote fault or not, and the ptx_col_en
+  // cycles seen at or after its last change (saturating at 2: the word is then decided).
+  wire       rs_rf = vg_tsn_mac.ra_rs_tx == RS_SEND_RF;
+  logic      rs_rf_q;
+  logic [1:0] rs_words_q;
+  wire       rs_chg = rs_rf != rs_rf_q;
+  wire [1:0] rs_words = rs_chg ? 2'd0 : rs_words_q;
+  wire       tx_word_idle = txfr_xgd == XG_IDLE_D && txfr_xgc == XG_IDLE_C;
+  wire       tx_word_rf = txfr_xgd == XG_RF_D && txfr_xgc == XG_RF_C;
+
+  always_ff @(posedge clk or negedge rst_all_n) begin
+    if (!rst_all_n) begin
+      rs_rf_q <= 1'b0;
+      rs_words_q <= 2'd2;
+    end else begin
+      rs_rf_q <= rs_rf;
+      if (ptx_col_en && rs_words != 2'd2) rs_words_q <= rs_words + 2'd1;
+      else rs_words_q <= rs_words;
+    end
+  end
+
   a_xgmii_tx_idle :
   assert property (@(posedge clk) disable iff (!rst_all_n)
-      ptx_col_en && !run_txfr |-> txfr_xgd == XG_IDLE_D && txfr_xgc == XG_IDLE_C && !txfr_ts_mark)
+      ptx_col_en && !run_txfr |-> !txfr_ts_mark && (rs_words != 2'd2 ? tx_word_idle || tx_word_rf :
+      rs_rf ? tx_word_rf : tx_word_idle))
   else
     $error(
-        "vg_pwr_hs_sva: TXFR stopped on a ptx_col_en cycle with word %h/%h mark %0d",
+        "vg_pwr_hs_sva: TXFR stopped on a ptx_col_en cycle with word %h/%h mark %0d %s %0d, %0d %s",
         txfr_xgd,
         txfr_xgc,
-        txfr_ts_mark
+        txfr_ts_mark,
+        "(RS state",
+        vg_tsn_mac.ra_rs_tx,
+        rs_words,
+        "words since its change)"
     );
 
   a_tx_ts_req :
@@ -296,11 +416,6 @@ module vg_pwr_hs_sva (
       gate_en[G_TXMM] |=> gate_en[G_TXFR])
   else $error("vg_pwr_hs_sva: TXFR enable low in the cycle after the TXMM enable");
 
-  f_rxmac_txmm :
-  assert property (@(posedge clk) disable iff (!rst_all_n)
-      gate_en[G_RXMAC] && txmm_merge_en |=> gate_en[G_TXMM])
-  else $error("vg_pwr_hs_sva: TXMM enable low in the cycle after the RXMAC enable with MERGE_EN");
-
   f_rxmac_rxcls_core :
   assert property (@(posedge clk) disable iff (!rst_all_n)
       gate_en[G_RXMAC] |=> gate_en[G_RXCLS_CORE])
@@ -345,12 +460,12 @@ module vg_pwr_hs_sva (
     xfer_v[I_DROP_DONE] = txmm_exp_drop || txmm_pre_drop || txmm_exp_done || txmm_pre_done;
     stop_v[I_DROP_DONE] = !run_txmm || !run_txq_core || !run_tsel;
     xfer_v[I_VERIFY] = (rxm_verify_rx || rxm_respond_rx) && txmm_merge_en;
-    stop_v[I_VERIFY] = !run_rxmac || !run_txmm;
+    stop_v[I_VERIFY] = !run_rxmac || ((mm_ver_q || mm_rsp_q) && !run_txmm);
     xfer_v[I_MPKT] = txmm_valid && txfr_ready;
     stop_v[I_MPKT] = !run_txmm || !run_txfr;
     xfer_v[I_FC] = txfr_fc_valid && txmm_fc_ready;
     stop_v[I_FC] = !run_txfr || !run_txmm;
-    xfer_v[I_XGMII_TX] = ptx_col_en && !(txfr_xgd == XG_IDLE_D && txfr_xgc == XG_IDLE_C);
+    xfer_v[I_XGMII_TX] = ptx_col_en && !tx_word_idle && !tx_word_rf;
     stop_v[I_XGMII_TX] = ptx_col_en && !run_txfr;
     xfer_v[I_TX_TS] = txfr_ts_req || txfr_ts_end;
     stop_v[I_TX_TS] = !run_txfr;

@@ -12,8 +12,10 @@
 //   sequencer gates anyway. METRIC quiesce_accept_cycles_max.
 // - DENY (pwr_quiesce_deny_25g): each deny case of the power page, directed: a partner /S/
 //   during the drain, a PWR_WAKE write during the drain, host TVALID of a new frame after the
-//   ingress stopped (WAKE_PENDING); a class above XOFF (FC_ACTIVE: host RX held, eight frames
-//   of class 0 in the buffer, RXC_XOFF[0] 1 page); a receive longer than the
+//   ingress stopped (WAKE_PENDING); a class above XOFF with automatic flow control on
+//   (FC_ACTIVE: TXFR_FC_CTRL.AUTO_EN set, host RX held, eight frames of class 0 in the buffer,
+//   RXC_XOFF[0] 1 page; the PAUSE frames are not modelled, so the line and host RX
+//   scoreboards are off there and the frames are counted at host RX); a receive longer than the
 //   bound and a host that stalls inside a frame past the bound (BOUND). Each: deny, state
 //   DENIED with exactly that reason bit, QUIESCE_DENY cause (and irq with the cause masked
 //   in), no QUIESCE_ACC; the stops are released while deny is high; RUN after the request
@@ -212,6 +214,8 @@ class vg_pwr_test_quiesce extends vg_pwr_test_base;
 
   task run_deny();
     bit [31:0] v;
+    bit [31:0] fc_ctrl;
+    int        rx0;
     // Partner /S/ during the drain: a frame queued behind the one in progress.
     rx_in_progress(max_len);
     send_rx(rx_frame($urandom_range(200, 64)));
@@ -248,11 +252,19 @@ class vg_pwr_test_quiesce extends vg_pwr_test_base;
     end
     release_req("host TVALID");
     wait_quiet();
-    // Flow control active: class 0 above XOFF (host RX held, one frame in the buffer).
+    // Flow control active: class 0 above XOFF (host RX held, frames in the buffer) with
+    // automatic flow control on (TXFR_FC_CTRL.AUTO_EN set, PAUSE mode): FC_ACTIVE counts only
+    // then (power page, "Quiesce"). The framer then sends PAUSE frames, which the line
+    // scoreboard does not model: the line and host RX scoreboards are off in this block, the
+    // partner frames are not predicted, and the host RX frame count is checked instead.
+    env.reg_read(16'h7004, fc_ctrl);  // TXFR_FC_CTRL, restored after the block
+    env.reg_write(16'h7004, fc_ctrl | 32'h2);  // AUTO_EN
+    env.line_sb_off = 1'b1;
+    rx0 = env.rx_mon.frames;
     env.reg_write(16'h9080, 32'h1);  // RXC_XOFF[0] = 1 page
     env.reg_write(16'h90a0, 32'h1);  // RXC_XON[0] = 1 page
     env.rx_slv.ready_pct = 0;
-    for (int i = 0; i < 8; i++) send_rx(rx_frame(max_len, 0));
+    for (int i = 0; i < 8; i++) env.serdes.lp.framer.push(rx_frame(max_len, 0));
     while (!env.serdes.lp.framer.idle()) env.g_core.wait_cycles(10);
     env.g_core.wait_cycles(400);
     env.reg_read(16'h90c0, v);  // RXC_FC_STATUS
@@ -265,9 +277,24 @@ class vg_pwr_test_quiesce extends vg_pwr_test_base;
     expect_deny("class above XOFF", vg_pwr_model::R_FC_ACTIVE);
     release_req("class above XOFF");
     env.rx_slv.ready_pct = 100;
-    wait_quiet();
+    begin
+      int n = 0;
+      while (env.rx_mon.frames - rx0 < 8 && n < 20000) begin
+        env.g_core.wait_cycles(10);
+        n++;
+      end
+    end
+    if (env.rx_mon.frames - rx0 != 8)
+      fail($sformatf("class above XOFF: %0d of 8 frames reached the host",
+                     env.rx_mon.frames - rx0));
     env.reg_write(16'h9080, 32'hffff);
     env.reg_write(16'h90a0, 32'h0);
+    // XON sent, the line back to idle, then automatic flow control as before the block.
+    env.g_core.wait_cycles(2000);
+    while (env.line_mon.dfr.state != 0) env.g_core.wait_cycles(1);
+    env.reg_write(16'h7004, fc_ctrl);
+    env.g_core.wait_cycles(200);
+    env.line_sb_off = 1'b0;
     // Bound: a receive longer than the bound (an oversize frame, counted and dropped).
     send_rx(rx_frame((int'(bound) + 200) * (s25g ? 8 : 4)));
     while (env.serdes.lp.framer.q.size() != 0) env.g_core.wait_cycles(1);

@@ -1,0 +1,9 @@
+# Power, gateway at 25G: PWR_CG_EN without RXCLS_HOST, RXCLS_CORE closes on idle
+# (vg_pwr_test_rev_cg_mask.svh).
+TESTS += pwr_rev_cg_mask_25g
+pwr_rev_cg_mask_25g_TOP          = tb_vg_top
+pwr_rev_cg_mask_25g_FILES        = $(PWR_REV_TB_FILES)
+pwr_rev_cg_mask_25g_ARGS         = $(PWR_REV_TB_ARGS) -GCFG=0
+pwr_rev_cg_mask_25g_PLUSARGS     = +TEST=pwr_rev_cg_mask_25g
+pwr_rev_cg_mask_25g_SEEDS        = 1 2
+pwr_rev_cg_mask_25g_COST         = 20
