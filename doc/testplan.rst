@@ -27,10 +27,11 @@ independent Clause 49 model (``dv/model/pcs``), models written in the test from 
 specification, or zlib's crc32 (DPI-C and Python), never from the design. The Scapy frame sets
 are in ``dv/tests/cases``.
 
-Figures are printed as ``METRIC <name> <value> <unit>``. Two lines have another form:
+Figures are printed as ``METRIC <name> <value> <unit>``. Three lines have another form:
 ``tx_ct_latency`` prints ``METRIC tx_ct_latency_cycles max <value> cycles`` (the word ``max``
 before the value), and ``preempt_latency_25g`` prints ``METRIC preempt_express_latency_cycles
-min=<v> avg=<v> max=<v>``. The PCS and rate-adapter benches also print ``PHASE <configuration>
+min=<v> avg=<v> max=<v>`` and ``METRIC preempt_offsets_reached <reached>/<word offsets>
+offsets``. The PCS and rate-adapter benches also print ``PHASE <configuration>
 <phase> PASSED`` or ``FAILED`` per phase. In the tables, ``<cfg>`` stands for the configuration
 prefix that a bench puts in front of its figures (named in each row) and ``<REGISTER>`` for
 the name of a register the bench reads back and prints as a ``count`` figure. A figure without
@@ -40,7 +41,7 @@ Known issues: a test whose make fragment sets ``<name>_KNOWN_ISSUE`` is marked *
 in its row with the fragment's reason. ``dv/scripts/run_all.sh`` lists its failed runs as
 ``KNOWN`` and does not count them as failed; such a test stays in the suite.
 ``preempt_rx_errors_25g`` sets it (see "Frame preemption"), and so do the tests marked in
-"Time stamping" and "Scheduling".
+"Time stamping", "Scheduling" and "Power".
 
 Targets of the specification
 ----------------------------
@@ -75,12 +76,12 @@ The targets are those of the gateway configuration at 25G.
    * - An express frame queued while a 1518-octet preemptable frame is on the line starts
        within 40 core cycles.
      - ``make test-preempt_latency_25g``
-     - ``preempt_express_latency_cycles`` (``max=``, target at most 40 cycles)
+     - ``preempt_express_latency_cycles`` (``max=``, target at most 40 cycles),
+       ``preempt_offsets_reached`` (target: every word offset, 191 of 191)
      - Checked for every step of a sweep over every word offset of the preemptable frame,
-       store-and-forward express frames, ``ADD_FRAG_SIZE`` 0 (``preempt_latency_25g``). A
-       cut-through express frame (eligible when the threshold is reached) is not measured.
-       **Known issue**: the sweep does not reach word offset 155 of 191 (the express TLAST is
-       aimed from a calibrated start that moves with the PMA clock phase; README).
+       store-and-forward express frames, ``ADD_FRAG_SIZE`` 0 (``preempt_latency_25g``); the
+       test fails unless every offset is reached. A cut-through express frame (eligible when
+       the threshold is reached) is not measured.
    * - TX and RX timestamps match the model within one core cycle at every gearbox phase.
      - ``make test-ptp_ts_25g``, ``make test-ptp_ts_10g``, ``make test-sensor_ptp_ts_10g``
      - ``ts_tx_err_max_cycles``, ``ts_rx_err_max_cycles`` (target at most 1 core cycle)
@@ -92,9 +93,12 @@ The targets are those of the gateway configuration at 25G.
      - ``make test-pwr_gate_idle_25g``, ``make test-pwr_quiesce_25g``
      - ``cg_off_cycles_max`` (target at most 64 core cycles), ``quiesce_accept_cycles_max``
        (target one maximum frame time plus 100 core cycles)
-     - Met on idle in ``pwr_gate_idle_25g`` (29, 29) and ``sensor_pwr_gate_idle_10g`` (29);
-       accept 192 / 242 of 293 cycles at 25G, 516 of 581 at 10G. Not met in the idle gaps of
-       ``pwr_quiesce_25g`` and ``sensor_pwr_quiesce_10g`` (known issues, "Power").
+     - Met on idle in ``pwr_gate_idle_25g`` (30, 29 on commit ``233d2b9``; "Power", runs)
+       and ``sensor_pwr_gate_idle_10g`` (29, not rerun there); accept 194 / 233 of 293 cycles
+       at 25G (``pwr_quiesce_25g``), 514 of 581 at 10G (``sensor_pwr_quiesce_10g``) on commit
+       ``233d2b9``; the quiesce tests' idle gaps are judged and pass since the gating monitor
+       counts the request falling and received frames in the RX path (known-issue marks
+       removed).
 
 Common cells
 ------------
@@ -657,7 +661,13 @@ Checkers common to these tests:
        ``ADD_FRAG_SIZE`` 0, store-and-forward. A 1518-octet preemptable frame, then a 64-octet
        express frame whose TLAST is placed one core cycle further into the preemptable frame
        at each step, from before its start to past its end (every word offset at least once;
-       missed offsets tried again, then a failure). Latency from the clk_host edge that
+       missed offsets tried again, then a failure). From word offset 10 on the TLAST is aimed
+       from the preemptable frame's start block as observed at the PMA interface (the next
+       missing offset that a host edge falls into when none falls into the wanted one), before
+       that from the calibrated time from its TLAST to its start block, with retries moved by
+       up to two core cycles; each step starts at a random host cycle. Sixteen more steps
+       alternate between the first offset of the second half that left the preemptable frame
+       uncut and the offset before it. Latency from the clk_host edge that
        transfers the express TLAST to the clk_tx_pma edge that samples the PMA word with the
        sync header of its start block (independent block decoder), in core cycles: every step
        at most 40. An express frame that waited behind an uncut preemptable frame (remainder
@@ -665,7 +675,8 @@ Checkers common to these tests:
        ``MM_FRAG_TX`` (statistics) against the continuations on the line, at least one cut.
      - none
      - ``preempt_express_latency_cycles min=.. avg=.. max=..`` (target: max at most 40,
-       checked per step); ``preempt_express_idle_latency_min`` (idle line, printed only)
+       checked per step); ``preempt_offsets_reached`` (every word offset, 191 of 191);
+       ``preempt_express_idle_latency_min`` (idle line, printed only)
    * - random mixes, holds, fragment sizes
      - ``preempt_mix_25g``, ``preempt_mix_10g`` (gateway), ``sensor_preempt_10g`` (sensor
        port: class 0 preemptable, class 1 express), seeds 1 and 2
@@ -1196,18 +1207,24 @@ interfaces page ("Power and control"), the pwr window and gate numbers of the re
 the requirements' targets and corner cases. Gateway unless the row says otherwise. The SerDes
 model is the link partner: host TX frames are checked on the line by the line scoreboard
 against the reference model, partner RX frames at host RX against the model's prediction, and
-every two-step timestamp request must give one completion. ``pwr_quiesce_25g`` and
-``sensor_pwr_quiesce_10g`` are marked **Known issue** (``PWR_Q_OPEN`` in
-``dv/tests/pwr/pwr_common.mk``; findings below); the other power tests pass.
+every two-step timestamp request must give one completion. The tests of the power page's
+amended rules (software hold, one short received frame, wake events against the request, link
+fault, flow control by ``AUTO_EN``, receive-only traffic with ``MERGE_EN``, the RXCLS_HOST
+mask, host TVALID while quiesced, list writes with TSEL closing) are the ``pwr_rev_*`` tests
+(``vg_pwr_test_rev_*.svh`` in the package ``vg_pwr_rev_tests_pkg.sv``, fragments
+``pwr_rev_*.mk`` and ``sensor_pwr_rev_rx1_10g.mk``, files and options in
+``pwr_rev_common.mk``); a row whose fragment sets ``_KNOWN_ISSUE`` says so.
 
 Checkers of these tests:
 
 * Gating monitor (``vg_pwr_checker``, ``dv/scoreboard``) on the gated clocks of the power
   probe (``vg_pwr_if``) and the external interfaces: the block is idle from the last word of a
   frame at the PMA TX interface, the last host TX, host RX or completion beat and the end of
-  the last register access; a partner frame on the RX line also counts (the power page's idle
-  moment does not name RX activity). At the first stimulus after an idle gap longer than the
-  limit (host TVALID, an access, a partner frame) every gate whose ``PWR_CG_EN`` bit is set
+  the last register access; a partner frame is activity from its first word on the RX line
+  until its last word has left the rate adapter for the RX MAC (the power page's idle
+  moment). At the first stimulus after an idle gap longer than the limit (host TVALID, an
+  access, a partner frame, the fall of the quiesce request, which releases the stops) every
+  gate whose ``PWR_CG_EN`` bit is set
   must have stopped, unless one of its wake terms is the enable of a gate with ``PWR_CG_EN`` 0
   (``vg_pwr_model::closable``; such a gate is not judged); the latest last edge after the
   start of the gap is the gap's off time, its maximum ``cg_off_cycles_max``, at most 64 core
@@ -1234,9 +1251,21 @@ Checkers of these tests:
 * Transfer checker ``vg_pwr_hs_sva`` (``dv/sva/pwr_bind.sv``, in the same builds): on every
   unit-to-unit interface with a gated end (interfaces page), a word transfer (valid and
   ready) or a one-cycle pulse without ready happens only in a cycle where ``pwr_run`` of
-  both ends is 1 (a never-gated end counts as running), and the follow terms of the wake
-  table hold (table below). With ``+PWR_HS_SVA_STATS`` it prints per interface the
+  both ends is 1 (a never-gated end counts as running), the follow terms of the wake
+  table hold, the merge-event input register of the power unit keeps every verify and
+  respond event until TXMM takes it, and a closed framer's output carries the word the RS
+  fault state asks for (table below). With ``+PWR_HS_SVA_STATS`` it prints per interface the
   transfers and the cycles in which an end was stopped.
+* Wake monitor (``vg_pwr_wake_mon``, ``dv/tests/pwr/vg_pwr_test_wake_mon.svh``) on the wake
+  probe (``vg_pwr_wake_if``, bound into ``vg_tsn_mac`` only in the wake-margin builds): at
+  every clk_core edge the RX MAC's run level and gated clock, the rate adapter's words and the
+  wake pulse; per start its t_e (the flip of the start pulse synchronizer's source toggle).
+  Margin = gated edges of the current run before the edge that takes the start word; wake
+  latency = t_e to the run's first edge, for starts whose run began after t_e.
+* Own gate-off measurement of the ``pwr_rev_*`` tests (``vg_pwr_test_rev_base``) for phases in
+  which the gating monitor cannot open an idle gap (a link fault, a held host RX stream): the
+  idle moment is the end of the test's last register access and of the last TX line frame,
+  and every gate of a mask must have had its last gated edge within 64 core cycles of it.
 
 .. list-table::
    :header-rows: 1
@@ -1308,7 +1337,10 @@ Checkers of these tests:
      - WAKE_PENDING: a partner frame queued behind the one in progress at the request, a
        ``PWR_WAKE`` write during the drain, host TVALID of a new frame after the ingress
        stopped (the frame is taken once deny releases the stops); FC_ACTIVE: class 0 above
-       ``RXC_XOFF`` 1 (host RX held, eight frames of class 0 sent, ``RXC_FC_STATUS`` checked); BOUND: a partner frame longer
+       ``RXC_XOFF`` 1 with ``TXFR_FC_CTRL.AUTO_EN`` set (PAUSE mode; restored after), host RX
+       held, eight frames of class 0 sent, ``RXC_FC_STATUS`` checked; the PAUSE frames are not
+       modelled, so in this case the line and host RX scoreboards are off and the eight frames
+       are counted at host RX after the release; BOUND: a partner frame longer
        than the bound, a host frame stalled inside for longer than the bound (deny not before
        the bound less 8 cycles). Each: deny within the bound plus 32 cycles, ``PWR_Q_STATUS``
        DENIED with exactly that reason, QUIESCE_DENY and not QUIESCE_ACC, ``irq`` high with
@@ -1326,6 +1358,241 @@ Checkers of these tests:
        after the request falls, a ``PWR_WAKE`` write raises ``wake``.
      - none
      - ``quiesce_accept_cycles_max``
+
+   * - RX start-of-frame wake margin
+     - ``pwr_wake_margin_25g``, ``pwr_wake_margin_10g`` (gateway at 10G),
+       ``sensor_pwr_wake_margin_10g`` (sensor port at 10G), seed 1
+     - ``PWR_CG_HOLD`` reads the reset value 16, ``PWR_CG_EN`` all ones. Per trial: every
+       gated clock stopped, then a 64-octet partner frame A, then a frame B (64 to 1518
+       octets, followed by 0 to 3 frames at the minimum IPG) aimed so that its start word
+       reaches the rate adapter's W2 stage (t_e) d core cycles after the RX MAC gate closes
+       behind A, d = -12 .. 44, each once per clock setting (negative: B comes while the hold
+       runs out). The aim comes from A of the same trial (push to t_e) and the measured time
+       from A's wake pulse to the close. Starts on lane 0 and on lane 4. Clock settings
+       (partner RX PMA / core): 0/0, +100/0, -100/0, -100/+100, +100/-100 ppm. Wake monitor
+       on ``pwr_run_rxmac``, ``clk_rxmac``, ``ra_col_en``/``ra_xgd``/``ra_xgc``,
+       ``ra_rx_sof_wake`` and the source toggle of the rate adapter's start pulse
+       synchronizer (t_e): no word other than an all-idle word reaches the RX MAC input in a
+       cycle without a gated edge, every start word comes at least one gated edge after the
+       first edge of its run, ``pwr_run_rxmac`` agrees with the gated clock, one start at W2
+       and one at the RX MAC per frame sent; from ``ra_rx_sof_wake`` to the first gated edge
+       exactly 2 edges (power page), wake latency from t_e at most 7 and the start word more
+       than 10.9 (25G) or 11.9 (10G) cycles after t_e (rate-adapter page). Host RX scoreboard
+       against the model; ``RX_PKTS``, ``RX_FRAMES_OK``, ``RX_OCTETS_OK`` and the stored
+       frames of every class equal the frames sent; the gating monitor, except for an idle gap
+       that B ends while A is still on its way to the host (such gaps are counted and not
+       judged).
+     - the sweep fails unless woken starts reach every eighth of the core period, both
+       lanes, every 5-cycle bin of t_e 0 .. 40 cycles after the close and a gate closing
+       after t_e, and frames B reach each 4-cycle bin of t_e -12 .. 0 from the close
+     - ``rx_wake_margin_cycles_min`` (at least 1; rate-adapter page by design 3 at 25G, 4 at
+       10G); ``rx_wake_latency_cycles_max`` (rate-adapter page: at most 7);
+       ``rx_wake_pulse_edges_max`` (power page: 2); ``rx_sof_word_after_te_cycles_min``
+       (rate-adapter page: more than 10.9 at 25G, 11.9 at 10G)
+   * - loss across a wake
+     - ``pwr_wake_loss_25g`` (seed 1)
+     - Every gate stopped. Per gated window (txq, tsel, txmm, txfr, rxmac, rxcls, stats): the
+       reset values of the registers used (register model), one write alone to measure the
+       close behind it (10 to 15 core cycles after the write's answer), then 37 pairs: write
+       A, then B (in turn a write of another register and a read) started d = -24 .. +12
+       core cycles from that close; after each, every register used read back against the
+       register model (reset values, values written under the write mask); PSLVERR or a
+       time-out fails. Host TX: frame A, then frame B's first TVALID at A's last beat plus
+       the close time of TXQ_HOST (measured) plus d = -6 .. +4 host cycles, three times each;
+       line scoreboard (no frame lost or duplicated), TREADY low while TXQ_HOST is stopped
+       (``vg_pwr_xfer_sva``). Gating monitor, host RX scoreboard.
+     - the sweep fails unless, per window, a write and a read B reopen the gate within 3
+       cycles of its close or hold it open, and one B meets the gate closed longer; for host
+       TX, TVALID with TXQ_HOST running, closed 1 to 2 host cycles, and closed longer
+     - none
+   * - TXMM hold set by software
+     - ``pwr_rev_hold_25g`` (seeds 1, 2)
+     - ``TXMM_CTRL`` = MERGE_EN, VERIFY_DIS, HOLD; ``TXMM_STATUS`` PREEMPT_ACTIVE and
+       HOLD_ACTIVE read 1. ``PWR_CG_EN`` all ones at the reset hold. Six rounds of 1 to 6
+       partner frames (64 to 1518 octets), idle gaps of 120 to 300 cycles: every gate stops
+       within the limit (gating monitor), ``PWR_CG_STATUS`` all stopped; in every other round
+       a quiesce request after the idle: accept within the target, quiesced 100 to 400 cycles
+       with no gated edge, released. No host TX frame while HOLD is set. HOLD cleared
+       (HOLD_ACTIVE 0), then host TX and partner frames; scoreboards.
+     - none
+     - ``cg_off_cycles_max`` (at most 64 core cycles), ``quiesce_accept_cycles_max`` (at most
+       293 core cycles)
+   * - one short received frame
+     - ``pwr_rev_rx1_25g``, ``pwr_rev_rx1_10g`` (gateway at 10G), ``sensor_pwr_rev_rx1_10g``
+       (sensor port at 10G), seeds 1, 2
+     - ``PWR_CG_EN`` all ones at the reset hold; eight rounds of one 64-octet partner frame and
+       nothing else (host RX back-pressure 50 to 100 % in every other round), then 100 to 400
+       idle cycles: the gating monitor judges the gap from the latest of its activity list, the
+       last word of the frame leaving the rate adapter for the RX MAC and the frame's last
+       host RX beat; every gate stops within the limit; ``PWR_CG_STATUS`` all stopped; one
+       host RX frame per round, matched against the model.
+     - none
+     - ``cg_off_cycles_max`` (at most 64 core cycles)
+   * - wake event against the quiesce request
+     - ``pwr_rev_wake_sweep_25g`` (seeds 1, 2)
+     - A ``PWR_WAKE`` write and a partner /S/ (64-octet frame), each aimed at 41 offsets
+       -10..+30 core cycles from the port rise of ``quiesce_req`` (latency calibrated per kind,
+       offsets in random order). Measured on ``clk_core`` edges: the port rise (first edge after
+       it), the request synchronizer's output and the event at the sequencer's input (probe
+       ``vg_pwr_rev_q_if`` bound into ``vg_pwr``). An event at or after the synchronizer output
+       must give deny with WAKE_PENDING among the reasons, or accept followed by ``wake``
+       within 400 cycles; accept alone only for an earlier event (those within 4 cycles
+       before the port rise are counted apart). At least 30 of the 41 offsets reached per kind.
+       Accept within the target; every partner frame reaches the host after the request falls.
+     - none
+     - ``quiesce_accept_cycles_max`` (at most 293 core cycles), ``wake_sweep_offsets_reached_0``
+       and ``_1`` (41 offsets swept; at least 30 reached)
+   * - link fault
+     - ``pwr_rev_fault_25g`` (seeds 1, 2)
+     - ``PWR_CG_EN`` all ones at the reset hold. The partner sends local-fault ordered sets,
+       then (second phase) is silent. ``RA_STATUS`` fault state local. From the end of the last
+       register access every gate's last edge within 64 cycles (the test's own measurement:
+       the fault words leaving the rate adapter are activity for the gating monitor); for 1000
+       cycles remote-fault ordered sets on the TX line in every 100-cycle window (line
+       monitor) with the TXFR clock stopped and no frame; quiesce accepted within the target
+       and released; the link comes back (``LINK_STATUS``) and host TX and partner frames
+       pass; scoreboards. Idle gaps before and after judged by the gating monitor. The
+       transfer checker's ``a_xgmii_tx_idle`` checks every closed-framer word against the RS
+       state.
+     - none
+     - ``cg_off_fault_cycles_max`` and ``cg_off_cycles_max`` (at most 64 core cycles),
+       ``quiesce_accept_cycles_max`` (at most 293)
+   * - flow control and quiesce by AUTO_EN
+     - ``pwr_rev_fc_25g`` (seeds 1, 2)
+     - Class 0 above ``RXC_XOFF`` 1 page (host RX held, eight 1518-octet class-0 frames,
+       ``RXC_FC_STATUS`` bit 0). ``TXFR_FC_CTRL.AUTO_EN`` clear: every gate but RXCLS_CORE,
+       RXCLS_HOST (which hold the frames) and STATS stops within 64 cycles of the last
+       register access (own measurement), TXFR stopped. A quiesce request is then denied with
+       reason BOUND only (no FC_ACTIVE), not before the bound less 8 cycles, TXFR still
+       stopped at the deny: the first held frame is already presented (TVALID high, TREADY
+       low), AXI4-Stream does not let it be withdrawn and a frame being delivered finishes
+       (power page, "Quiesce"), so the drain cannot reach a frame boundary. The frames reach
+       the host after release, matched against the model. AUTO_EN set (PAUSE mode): deny with
+       FC_ACTIVE only; the PAUSE frames are not modelled (line and host RX scoreboards off in
+       this phase, the eight frames counted at host RX instead).
+     - none
+     - ``cg_off_fc_cycles_max``, ``cg_off_cycles_max`` (at most 64 core cycles)
+   * - receive-only traffic with MERGE_EN
+     - ``pwr_rev_merge_rx_25g`` (seeds 1, 2)
+     - ``TXMM_CTRL`` = MERGE_EN, VERIFY_DIS (PREEMPT_ACTIVE 1, no verify mPacket) first.
+       ``PWR_CG_EN`` all ones at the reset hold. Six rounds: once TXQ_CORE, TSEL, TXMM and TXFR
+       are stopped, 2 to 8 partner frames (64 to 1518 octets, minimum or random IPG): no edge
+       of those four gated clocks until every frame has reached the host. Then ``MERGE_EN``
+       alone: the block's verify mPacket is answered by a partner respond mPacket,
+       ``TXMM_STATUS`` SUCCEEDED with PREEMPT_ACTIVE, two more such rounds; a partner verify
+       mPacket: one respond mPacket on the line (the gates may run for it), then the four gates
+       stopped again before the next round. Then host TX and partner frames; scoreboards; idle
+       gaps judged. The transfer checker's ``a_mm_*`` properties check the verify and respond
+       events through the merge-event input register.
+     - none
+     - ``cg_off_cycles_max`` (at most 64 core cycles)
+   * - RXCLS_CORE gating with RXCLS_HOST enabled off
+     - ``pwr_rev_cg_mask_25g`` (seeds 1, 2)
+     - ``PWR_CG_EN`` with bit 7 (RXCLS_HOST) 0 and every other bit 1, reset hold. Six rounds of
+       host TX and partner frames with host RX back-pressure, idle gaps of 150 to 400 cycles:
+       every gate but RXCLS_HOST stops within 64 cycles (gating monitor), RXCLS_HOST never
+       stops; ``PWR_CG_STATUS`` reads them so. Scoreboards.
+     - none
+     - ``cg_off_cycles_max`` (at most 64 core cycles)
+   * - host TVALID while quiesced
+     - ``pwr_rev_tvalid_q_25g`` (seeds 1, 2)
+     - ``PWR_CG_EN`` all ones. Six rounds: quiesce accepted; the host presents a new frame
+       (64 to 1518 octets) and holds TVALID for 400 to 1200 core cycles: TREADY low at every
+       ``clk_host`` edge, no beat taken, no edge of any gated clock (TXQ_HOST included),
+       ``wake`` low, accept high. The request falls: the frame is taken and is the one frame on
+       the line, matched against the model.
+     - none
+     - ``quiesce_accept_cycles_max`` (at most 293 core cycles), ``cg_off_cycles_max`` (at most
+       64)
+   * - list writes with TSEL closing
+     - ``pwr_rev_gcl_wr_25g`` (seeds 1, 2)
+     - ``PWR_CG_EN`` all ones at ``PWR_CG_HOLD`` 0 (TSEL closes between accesses). 16 entries
+       of the administrative gate control list from a random base (wrapping past entry 255 in
+       some seeds) through ``GCL_ACC_ADDR``, then per entry ``GCL_ACC_GATES`` (random gates,
+       operation 0 to 2), ``GCL_ACC_INTERVAL`` (random, below 10^9) and ``GCL_ACC_CMD`` WRITE,
+       each access after a random gap of 3 to 30 core cycles; every ``GCL_ACC_CMD`` gives
+       exactly one list write within 8 core cycles of its answer (a write done twice writes
+       the same data, which no read shows: list-write probe ``vg_pwr_rev_gcl_if`` bound into
+       ``vg_tsel_gcl_mem``, counting the memory's register-window write grants);
+       ``GCL_ACC_ADDR`` then reads the base plus 16 (the entry field advances by one per
+       write). Then ``MAX_FRAME_LEN`` 16383
+       (bound 2151 core cycles) and a host that stalls inside a frame keeps the sequencer in
+       DRAIN (hold skipped) until a deny with BOUND: 6 more entries written the same way, the
+       state still DRAIN after the last with neither accept nor deny at the ports; then every
+       gate but TXQ_HOST, TXQ_CORE and STATS (which the begun frame may keep open) has its
+       last edge within 64 core cycles of the last access and stays closed for 300 cycles
+       (own measurement), still in DRAIN. Every entry of both phases read back
+       (``GCL_ACC_ADDR`` write, ``GCL_RD_GATES``, ``GCL_RD_INTERVAL``, the same gaps) against
+       what was written. Gating monitor, in the DRAIN phase without those three gates and
+       RXCLS_CORE (the deny releases the stops with the request high and the resume term
+       reopens RXCLS_CORE, which the monitor does not count as activity); line scoreboard for
+       the stalled frame.
+     - none
+     - ``cg_off_cycles_max``, ``cg_off_drain_cycles_max`` (at most 64 core cycles)
+   * - gating with preemption, automatic PFC and interrupt events
+     - ``pwr_mix_25g`` (seeds 1, 2), ``sensor_pwr_mix_10g`` (sensor port at 10G, seed 1)
+     - SerDes loopback (the block is its own link partner). ``PWR_CG_HOLD`` reads the reset
+       value 16, ``PWR_CG_EN`` all ones before every other setting. Flow control of the
+       integration guide's worked example (lossless class, ``RXC_XOFF`` / ``RXC_XON``,
+       ``RXC_LIMIT`` of the other classes, ``TXQ_LIMIT`` with the paused-class rule,
+       ``TXFR_FC_CTRL`` PFC mode with AUTO_EN, XOFF quanta 1000, refresh 600), RX MAC in PFC
+       mode. ``TSEL_PMAC_MAP`` random with classes of both MACs (sensor port: class 0
+       preemptable, class 1 express), random ``ADD_FRAG_SIZE``, ``MERGE_EN`` with verification:
+       the block's verify and respond mPackets come back, ``TXMM_STATUS`` SUCCEEDED with
+       PREEMPT_ACTIVE, cause MM_VERIFY_OK. ``IRQ_MASK`` = RX_DROP, CPL_OVERFLOW. Six rounds:
+       lossless-class and other-class frames (64 octets to the example's longest, tagged) at
+       line rate, a quarter with two-step requests (all of them in rounds 1 and 4, where the
+       completion stream is held not ready until its FIFO overflows), host RX TREADY held low
+       in random phases (1 to 8 us at 25G, twice that at 10G); then everything drains and an
+       idle gap of 300 to 3000 core cycles follows: every gate reads stopped at its end (power
+       probe), irq is high while a masked cause is due (tail drops of the round, completion
+       overflow), ``IRQ_CAUSE`` shows them, W1C clears them and irq falls. Gating monitor on
+       every gap (64-cycle target). Own PFC frames checked (format, quanta, XOFF / refresh /
+       XON); pause checker on the loopback (no frame of a paused class starts after the
+       standard's reaction time, paused classes resume) and worst reaction within the
+       example's link response; at least one XOFF; no tail drop of the lossless class. Line
+       and host RX scoreboards against the model (tail drops only as counted), mPacket checker
+       (at least one cut frame where the longest frame allows a cut: gateway), completions
+       plus ``TS_CPL_DROPS`` equal to the two-step frames, ``TX_FRAMES_OK`` (data and own
+       control frames), ``TX_CT_UNDERRUNS`` 0, ``MM_FRAG_TX`` / ``MM_VERIFY_TX`` /
+       ``MM_RESPOND_TX`` and their RX twins against the mPackets on the line, TX and RX PFC
+       counters per class against the control frames, RX tail drops per class. The sensor
+       port's example limits frames to 112 octets, so no frame is cut there (a cut needs two
+       fragments of 64 octets or more). The log also counts the data frames that started more
+       than 1 us after the first own XOFF of their class's pause episode (a diagnosis, not a
+       check); ``+PWR_MIX_NO_GATING`` and ``+PWR_MIX_NO_MERGE`` are for diagnosis runs only and
+       always make the run fail. ``sensor_pwr_mix_10g``: **Known issue** (its fragment's
+       reason): with MERGE_EN and the lossless class preemptable, frames of the paused class
+       start up to 3159 ns after the block's own PFC frame (standard reaction time 3072 ns,
+       example link response 600 ns), with gating on or off.
+     - none
+     - ``cg_off_cycles_max`` (at most 64 core cycles), ``pause_reaction_worst_pwr_mix_25g_bits``
+       and ``_cycles`` (at most the standard's reaction time, 80 pause_quanta; and the example's
+       link response), ``pause_reaction_worst_pwr_mix_10g_bits`` and ``_cycles`` (60
+       pause_quanta; example 600 ns), ``fc_example_headroom_pages``
+
+Runs of the power tests named above on commit ``233d2b9`` (no RTL change in the working tree;
+test files as listed in this section): ``VG_BUILD_DIR=<dir> VG_JOBS=3 bash dv/scripts/run_all.sh
+<tests>``, the runner that ``make test-<name>`` calls, on every registered seed of
+``pwr_rev_hold_25g``, ``pwr_rev_rx1_25g``, ``pwr_rev_rx1_10g``, ``sensor_pwr_rev_rx1_10g``,
+``pwr_rev_wake_sweep_25g``, ``pwr_rev_fault_25g``, ``pwr_rev_fc_25g``, ``pwr_rev_merge_rx_25g``,
+``pwr_rev_cg_mask_25g``, ``pwr_rev_tvalid_q_25g``, ``pwr_rev_gcl_wr_25g``,
+``pwr_quiesce_deny_25g``, ``pwr_gate_random_25g``, ``pwr_gate_idle_25g``, ``pwr_wake_loss_25g``,
+``pwr_quiesce_25g`` and ``sensor_pwr_quiesce_10g``: 31 passed, 0 failed. Figures of those runs
+(seed 1, seed 2): ``cg_off_cycles_max`` 30, 29 (``make test-pwr_gate_idle_25g``), 30, 30 (``make
+test-pwr_rev_hold_25g``), 30, 30 (``make test-pwr_rev_rx1_25g``), 29, 29 (``make
+test-pwr_rev_rx1_10g``), 30, 30 (``make test-sensor_pwr_rev_rx1_10g``), 29, 29 (``make
+test-pwr_rev_fault_25g``, ``make test-pwr_rev_fc_25g``, ``make test-pwr_rev_cg_mask_25g``), 34,
+34 (``make test-pwr_rev_merge_rx_25g``), 28, 28 (``make test-pwr_rev_tvalid_q_25g``), 4, 3 at
+hold 0 (``make test-pwr_rev_gcl_wr_25g``); the own measurements ``cg_off_fault_cycles_max``,
+``cg_off_fc_cycles_max`` and ``cg_off_drain_cycles_max`` 0 in every run (every gate of the mask
+had stopped by the idle moment); ``quiesce_accept_cycles_max`` 194, 233 of 293 (``make
+test-pwr_quiesce_25g``), 514 of 581 (``make test-sensor_pwr_quiesce_10g``, seed 1), 19, 19
+(``make test-pwr_rev_hold_25g``, ``make test-pwr_rev_fault_25g``, ``make
+test-pwr_rev_tvalid_q_25g``), 60, 60 (``make test-pwr_rev_wake_sweep_25g``);
+``wake_sweep_offsets_reached_0`` / ``_1`` 34 / 36 and 37 / 36 of 41 (``make
+test-pwr_rev_wake_sweep_25g``). ``pwr_gate_random_25g`` and ``pwr_wake_loss_25g`` print no
+figure. ``pwr_mix_25g`` and ``sensor_pwr_mix_10g`` were not run with them.
 
 Transfers between gated units (``vg_pwr_hs_sva``). The interfaces with two ends on different
 gated clocks, or one gated and one never gated, as the interfaces page lists them, with the
@@ -1366,11 +1633,24 @@ cycle past the source's last edge). The host streams and the register bus are ch
      - zero while the merge is idle; TXMM enable follow term of TSEL
      - ``a_exp_done``, ``a_pre_done``, ``f_txmm_tsel``
    * - verify and respond events (``rxm_verify_rx``, ``rxm_respond_rx``, one cycle)
-     - RXMAC to TXMM
-     - ANDed with ``pwr_run_rxmac`` (RX MAC page); the events reach the merge only while
-       ``txmm_merge_en``, and the RXMAC enable keeps TXMM open while it is set (wake table,
-       interfaces page)
-     - ``a_verify_rx``, ``a_respond_rx`` (with ``txmm_merge_en``), ``f_rxmac_txmm``
+     - RXMAC to pwr (never gated)
+     - ANDed with ``pwr_run_rxmac`` (RX MAC page); they enter the power unit's merge-event
+       input register only while ``txmm_merge_en`` (power page, "Clock gating"; interfaces
+       page)
+     - ``a_verify_rx``, ``a_respond_rx`` (with ``txmm_merge_en``)
+   * - merge-event input (``pwr_mm_verify_rx``, ``pwr_mm_respond_rx``, registers held until
+       taken; read by upward name from ``vg_tsn_mac``)
+     - pwr (never gated) to TXMM
+     - an event with ``txmm_merge_en`` is in the register in the next cycle; the register
+       holds while TXMM is stopped, falls after a cycle with TXMM running unless a new event
+       of its kind came, rises only after such an event, and is a TXMM wake term: taken within
+       4 cycles of the event (wake term, enable one cycle later, first edge one cycle after
+       that, one of margin); RXMAC running does not open TXMM (power page, "Clock gating" and
+       its rules), so no follow property
+     - ``a_mm_verify_capture``, ``a_mm_respond_capture``, ``a_mm_verify_held``,
+       ``a_mm_respond_held``, ``a_mm_verify_once``, ``a_mm_respond_once``,
+       ``a_mm_verify_source``, ``a_mm_respond_source``, ``a_mm_verify_bound``,
+       ``a_mm_respond_bound``
    * - mPacket words (``txmm_valid``, ``txfr_ready``)
      - TXMM to TXFR
      - ``txmm_valid`` ANDed with ``pwr_run_txmm``, ``txfr_ready`` with ``pwr_run_txfr``; the
@@ -1381,21 +1661,27 @@ cycle past the source's last edge). The host streams and the register bus are ch
      - ``txfr_fc_valid`` ANDed with ``pwr_run_txfr``, ``txmm_fc_ready`` with ``pwr_run_txmm``;
        ``txfr_fc_valid`` is a TXMM wake term
      - ``a_fc_word``
-   * - internal XGMII (``txfr_xgd``, ``txfr_xgc``, ``txfr_ts_mark`` on ``ptx_col_en``)
+   * - internal XGMII (``txfr_xgd``, ``txfr_xgc``, ``txfr_ts_mark`` on ``ptx_col_en``),
+       after the framer's fault stage on the ungated clock
      - TXFR to pcs_tx (never gated)
      - the encoder takes a word on every ``ptx_col_en``; words between frames are idle, and
        when the framer stops every word in flight is idle (TX framer page, first edge after
-       reopening)
-     - ``a_xgmii_tx_idle``: idle word, no mark, on a ``ptx_col_en`` cycle with TXFR stopped
+       reopening); the fault stage replaces an idle word by two remote-fault ordered sets
+       while the RS state (``ra_rs_tx``, read by upward name) is send remote fault (TX framer
+       page, "Fault reaction")
+     - ``a_xgmii_tx_idle``: on a ``ptx_col_en`` cycle with TXFR stopped no mark, and the
+       remote-fault word while the RS state is send remote fault, else the idle word; either
+       of the two in the first two ``ptx_col_en`` cycles at or after a change of the state
    * - TX timestamp pulses (``txfr_ts_req``, ``txfr_ts_end``)
      - TXFR to tsu (never gated)
      - ANDed with ``pwr_run_txfr`` (TX framer page, run masks)
      - ``a_tx_ts_req``, ``a_tx_ts_end``
    * - RX line section (``ra_col_en``, ``ra_xgd``, ``ra_xgc``; no ready)
      - rxra (never gated) to RXMAC
-     - the RX start-of-frame wake, held 96 core cycles, opens RXMAC before the /S/ word
-       arrives; the RX MAC is not idle while a frame is in its stages (power page; RX MAC
-       page, idle rule)
+     - the RX start-of-frame wake opens RXMAC before the /S/ word arrives, and the
+       start-of-frame hold after it (36, 84 or 44 core cycles by configuration and speed)
+       keeps it open until the word has left the rate-adapter FIFO; the RX MAC is not idle
+       while a frame is in its stages (power page; RX MAC page, idle rule)
      - ``a_ra_frame_word``: every word from a /S/ (lane 0 or 4) to the word with the next
        control character arrives while RXMAC runs
    * - RX timestamp take (``rxm_ts_take``, one cycle)
@@ -1453,7 +1739,9 @@ stopped), RX frame words to rxcls 18,072 (8,945), statistics events 589 (12,577)
 test were there verify or respond events (no power test sets ``MERGE_EN``), MAC control
 frame words (no power test runs the automatic flow control) or interrupt events of txq, txmm,
 rxcls or stats: ``a_verify_rx``, ``a_respond_rx``, ``f_rxmac_txmm``, ``a_fc_word`` and the
-four ``a_irq_*`` properties were never checked with a transfer or with the enable they need.
+four ``a_irq_*`` properties were never checked with a transfer or with the enable they need
+(those runs were before the ``pwr_rev_*`` tests, which set ``MERGE_EN`` and automatic flow
+control; ``f_rxmac_txmm`` has since been replaced by the ``a_mm_*`` properties, see below).
 
 Found by these runs: in the first version of the checker the follow properties were written
 on ``pwr_run`` and fired in ``pwr_dft_25g`` at the fall of ``dft_cg_test_en``, where every
@@ -1462,7 +1750,12 @@ enables, and ``pwr_run`` is the enable ORed with ``dft_cg_test_en``). The follow
 now use the enables (``pwr_gate_en``). No design defect was found. Found by reading: a rule of
 the power page says TXMM is woken by the RXMAC enable "whether ``MERGE_EN`` is set or not",
 while its wake table and the interfaces page (``txmm_merge_en``) open TXMM from RXMAC only while
-``MERGE_EN`` is set; ``f_rxmac_txmm`` follows the wake table and the interfaces page.
+``MERGE_EN`` is set; ``f_rxmac_txmm`` followed the wake table and the interfaces page. The
+power page has since been amended: received frames open TXMM only through the merge-event
+input register, and a closed framer's output carries remote-fault ordered sets in a link
+fault. ``f_rxmac_txmm`` (TXMM enable after every RXMAC enable with ``MERGE_EN``) is removed,
+the ``a_mm_*`` properties check the register, and ``a_xgmii_tx_idle`` allows the word the RS
+state asks for; ``a_verify_rx`` and ``a_respond_rx`` need only the RX MAC running.
 
 Deliberate test bugs (mutants) that show the properties can fire. Each was applied by hand to
 a copy of the tree under the build folder, never to the product, and the named test was run
@@ -1541,21 +1834,55 @@ the simulation time in picoseconds of its first failure.
      - ``pwr_gate_random_25g`` (seeds 1 to 3)
      - none: the mutant survives
      - the test passes; not analysed further
+   * - ``rtl/pwr/vg_pwr_cgctl.v``: ``mm_ev_q <= mm_in_w | (mm_ev_q &
+       {2{!gate_run[VG_GATE_TXMM]}});``, ``mm_ev_q <= mm_in_w;`` (merge-event register no
+       longer held until TXMM runs)
+     - ``pwr_rev_merge_rx_25g``
+     - ``a_mm_verify_held`` (25,954,860,000)
+     - the run stops on the property
+   * - ``rtl/txfr/vg_txfr_fault.v``: ``wire sel_rf = word_rf_q && xg_idle_q;``, ``wire sel_rf =
+       1'b0;`` (no remote-fault ordered sets)
+     - ``pwr_rev_fault_25g``
+     - ``vg_if_xgmii_tx_sva`` ``a_fault_send_rf`` (265,260,000; 4,648 times), then, with
+       ``+verilator+error+limit+1000000``, ``a_xgmii_tx_idle`` (6,096,940,000; 4,329 times:
+       idle words from the closed framer while the RS state is send remote fault)
+     - the run stops on the first property
 
-Shown to fire: ``f_tsel_txq_core``, ``f_txmm_tsel``, ``f_txmm_txfr``, ``f_rxmac_rxcls_core``,
-``f_stats``, ``a_exp_word``, ``a_rxm_word``, ``a_ra_frame_word``. Not shown to fire by a
-mutant: ``a_pre_grant``, ``a_pre_word``, ``a_pre_drop``, ``a_pre_done``, ``a_verify_rx``,
-``a_respond_rx`` and ``f_rxmac_txmm`` (no power test uses the preemptable MAC or sets
-``MERGE_EN``); ``a_fc_word`` and the four ``a_irq_*`` properties (no power test has a MAC
-control frame or one of those interrupt events; a mutant of ``txmm_fc_ready``'s mask was
-planned and not run for that reason); ``a_exp_grant``, ``a_exp_drop``, ``a_exp_done``,
-``a_mpkt_word``, ``a_xgmii_tx_idle``, ``a_tx_ts_req``, ``a_tx_ts_end``,
+The last two rows were run (seed 1) on a copy of the working tree on commit ``ba516f5`` with the
+merge-event register and the framer's fault stage as changes not yet committed (committed since
+in ``c78e719`` and ``ad12af5``; the mutants were not run again on those commits), and the
+checker as it is now; the rows above them predate that amendment of the power page. Shown to
+fire: ``f_tsel_txq_core``, ``f_txmm_tsel``, ``f_txmm_txfr``, ``f_rxmac_rxcls_core``,
+``f_stats``, ``a_exp_word``, ``a_rxm_word``, ``a_ra_frame_word``, ``a_mm_verify_held``,
+``a_xgmii_tx_idle``. Not shown to fire by a mutant: ``a_pre_grant``, ``a_pre_word``,
+``a_pre_drop``, ``a_pre_done``, ``a_verify_rx``, ``a_respond_rx`` and the other ``a_mm_*``
+properties (no other mutant of the merge path was run; of the power tests only
+``pwr_rev_hold_25g``, ``pwr_rev_merge_rx_25g`` and ``pwr_mix_25g`` set ``MERGE_EN``, and
+``pwr_rev_merge_rx_25g`` seed 1 has 2 verify or respond events); ``a_fc_word`` and the four
+``a_irq_*`` properties (no power test has a MAC control frame or one of those interrupt events;
+a mutant of ``txmm_fc_ready``'s mask was planned and not run for that reason); ``a_exp_grant``,
+``a_exp_drop``, ``a_exp_done``, ``a_mpkt_word``, ``a_tx_ts_req``, ``a_tx_ts_end``,
 ``a_rx_ts_take`` and the six ``a_st_*`` properties (the follow-term mutants above left every
-such pulse and word inside a running cycle of both ends, the two idle-rule faults of the
-framer survived, and no mutant of their masks was run). A run mask on a one-cycle pulse or a
-valid that the unit's idle rule makes redundant (the unit never stops with that output high;
-the unit pages give that argument with each such mask) cannot be shown missing by these
-properties; no such mask fault was run, and none is claimed equivalent.
+such pulse and word inside a running cycle of both ends, the two idle-rule faults of the framer
+survived, and no mutant of their masks was run). A run mask on a one-cycle pulse or a valid that
+the unit's idle rule makes redundant (the unit never stops with that output high; the unit pages
+give that argument with each such mask) cannot be shown missing by these properties; no such
+mask fault was run, and none is claimed equivalent.
+
+Not checked by the wake tests: the wake with ``PWR_CG_HOLD`` other than 16 and in DRAIN or
+QUIESCED (the start-of-frame hold covers them by the power page's argument); a synchronizer
+flop resolving late (one more core cycle in the pulse crossing, silicon only); a start while
+the previous pulse is still crossing (illegal stream); the FIFO level at each start (the
+clock offsets are applied, the level is not read); accesses to read-to-clear or side-effect
+registers (``GCL_LATE``, ``TXFR_FC_SEND``) across a close; RXCLS_HOST's close aimed by host
+RX ready; the sensor port in the loss test. In the loss test back-to-back APB accesses never
+reach the TSEL and TXFR gates before they close (those windows have no "held open" case).
+
+Not checked by ``pwr_rev_gcl_wr_25g``: list reads of the operational bank, list writes while
+a config change is pending (PSLVERR), a list access in QUIESCED, and a list write in the two
+cycles of a schedule switch (the schedule is not running in the test). The merge-event
+properties are checked only in the runs that set ``MERGE_EN`` (``pwr_rev_hold_25g``,
+``pwr_rev_merge_rx_25g``), and no mutant of the merge-event register was run.
 
 Not checked by these tests: quiesce while ``dft_cg_test_en`` is high (the power page does not
 say whether a forced-open gate counts as closed for accept); the jabber length itself in a
@@ -1566,17 +1893,37 @@ ready and valid mask on its own (``vg_pwr_hs_sva`` checks the transfers and puls
 that the unit's idle rule makes redundant, because the unit never stops with that output high,
 is not seen missing); the sensor port in the deny and race tests; a reset during a quiesce.
 
-Found by these tests and fixed in the design: STATS stopped 77 to 80 core cycles after idle
-(the wake terms chained four holds; enable terms of other gates now hold a gate open without
+Found by these tests and fixed in the design: STATS stopped 77 to 80 core cycles after idle (the
+wake terms chained four holds; enable terms of other gates now hold a gate open without
 restarting its hold: 29 cycles); TXMM was held open by RXMAC with ``MERGE_EN`` 0 (now only while
 ``txmm_merge_en``); frames held in the RX buffer under the quiesce stop were not delivered after
 the request fell until the next wake (the fall of the stop now wakes RXCLS_CORE and TSEL); a
 ready-to-send class held TSEL open while the sequencer stopped new frames. The selector checker
-``vg_tsel_sva`` now models ``pwr_q_stop_tx``. Open (known issues): in ``pwr_quiesce_25g`` the
-merge and the RX classifier core side (and the gates that follow them) stay open through idle
-gaps of 460 to 1130 cycles after a quiesce round, cause not found; in
-``sensor_pwr_quiesce_10g`` the RX classifier host side closes 93 to 95 core cycles after
-idle.
+``vg_tsel_sva`` now models ``pwr_q_stop_tx``. The former known issues of ``pwr_quiesce_25g``
+(gates open through idle gaps after a quiesce round) and ``sensor_pwr_quiesce_10g`` (RXCLS_HOST
+93 to 95 core cycles after idle) were in the gating monitor, which did not count the fall of the
+quiesce request (the release of the stops, after which the units reopen for the frames the stops
+held) nor a received frame still in the RX path as activity; it now counts both, as the power
+page's idle moment names them. The ``pwr_rev_*`` tests stopped first on three checks that
+encoded the power page before its amendment: ``f_rxmac_txmm`` and ``a_xgmii_tx_idle`` of the
+transfer checker (replaced as above), the FC_ACTIVE case of ``pwr_quiesce_deny_25g`` (it now
+sets ``AUTO_EN``), and the expectation of an accept in ``pwr_rev_fc_25g`` with a held host RX
+frame already presented (now deny with BOUND). ``vg_pwr_model::closable`` no longer holds
+RXCLS_CORE open for a disabled RXCLS_HOST (or the other way round): the two follow each other's
+idle flag only.
+
+Found by ``pwr_rev_gcl_wr_25g``: on a copy of the working tree on commit ``ba516f5`` with the
+selector's idle term for a posted list access removed (``rtl/tsel/vg_tsel.v``: ``... &&
+!rb_req_tsel && !regs_busy && !sw_req;``, ``... && !rb_req_tsel && !sw_req;``, the state before
+the fix of a list write done twice with hold 0), seed 1 fails with every one of its 22 list
+writes done twice (16 at hold 0, 6 in DRAIN), while every entry still reads back as written; on
+the tree it passes. Found by its first version (checker, not design): the deny of a quiesce
+releases the stops while the request is still high, and the resume term then reopens RXCLS_CORE
+for a few cycles; the power page's idle moment names the release of the stops as the request
+falling, and the gating monitor counts only that, so a gap that spans a deny is judged as if
+RXCLS_CORE had stayed open (the test leaves RXCLS_CORE out of the monitor in that phase and
+measures the drain itself). The page should name the deny as a release of the stops too, and the
+monitor count it.
 
 Assertions
 ----------

@@ -181,7 +181,8 @@ Target: with the reset hold (16) and gating enabled for every unit, every gated 
 within 64 core cycles of the block going idle (the last word at the PMA TX interface, the last
 beat on either host stream or the completion stream, the last register access, whichever is
 latest; the last word of a received frame leaving the rate adapter for the RX MAC; the release
-of the quiesce stops, that is the request falling). Measured by the power tests (test plan).
+of the quiesce stops, that is the request falling or a deny). Measured by the power tests (test
+plan).
 
 A frame the block still holds has its last event still to come, so the block is not idle
 while it holds one: a host frame stored in the TX buffer has its last word at the PMA TX
