@@ -8,7 +8,10 @@ include $(sort $(wildcard dv/tests/*.mk dv/tests/*/*.mk))
 .PHONY: all lint test elab print-var list-tests clean formal
 all: lint test elab
 
-# The value is printed by make itself, not by a shell, so that any text in it is safe.
+# The value is printed by make itself, not by a shell, so that any text in it is safe. The
+# variables that dv/scripts/run_all.sh sets on the command line are not exported: expanded for
+# every test, their text exceeds the size the kernel allows for one environment string.
+unexport VG_RUN_ALL_DUMP VG_RUN_ALL_NAMES
 print-var:
 	@: $(info $($(VAR)))
 
