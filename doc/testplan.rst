@@ -2194,11 +2194,11 @@ These features of the specification have no test:
   (PAUSE, PFC) or queue-limit traffic, so those counters are checked at the top level only to
   read 0; the unit test covers them from records. The snapshot and clear-on-read of the STATS
   window run only in the unit test. No mutant of the statistics unit is in a table.
-* Clock gating and quiesce: the parts listed under "Power" as not checked, and the known
-  issues listed there.
+* Clock gating and quiesce: the parts listed under "Power" as not checked; the known issue
+  ``sensor_pwr_mix_10g`` (pause reaction of a preemptable class, README).
 * Mutants: no mutant table and no mutant runs.
-* Formal in CI: the SymbiYosys proofs of the synchronous FIFO and skid buffer
-  (``dv/formal/README.rst``) are run by hand and are in no make target; no other block has a
-  proof.
+* Formal: ``make formal`` (run by ``.ci/run``) proves the synchronous FIFO, the skid buffer,
+  one clock-gate enable register and the quiesce sequencer (``dv/formal/README.rst``); no
+  arbiter, credit counter or other control block has a proof yet.
 * Coverage in CI: ``make coverage`` (functional cover points above, RTL line and branch
   coverage with the 90 % target) is not part of CI.

@@ -69,8 +69,10 @@ Built and exercised by the tests named in the results table:
   selector except its gate control list, merge, framer, RX MAC except its quanta timers, RX
   classifier core and host sides, statistics) with registered idle flags, a programmable
   hold and wake terms (host TVALID, RX start of frame from the rate adapter, ready-to-send
-  classes, flow-control changes, register accesses, statistics events); interfaces into a
-  closed unit show not-ready; `dft_cg_test_en` forces every gate open. Quiesce sequencer with
+  classes, flow-control changes, verify/respond events held in an ungated register,
+  register accesses, statistics events); interfaces into a closed unit show not-ready; the
+  RS fault reaction runs in an ungated stage after the framer, so a port without link gates
+  and quiesces too; `dft_cg_test_en` forces every gate open. Quiesce sequencer with
   the four-phase request/accept/deny handshake, drain at frame boundaries within a bound of
   one maximum frame time plus 100 core cycles, deny reasons, wake on RX activity or a
   register write, interrupt causes.
@@ -129,7 +131,7 @@ zlib. `.ci/run` installs the Debian and PyPI packages; the EDA tools come with t
 Gateway configuration at 25G unless a row says otherwise. Each figure is printed by the test
 as a `METRIC` line (`doc/testplan.rst` lists them all); the figures below are from the runs of
 `.ci/run` on a clean clone of the tree that carries this README (one run each, on an 8-core
-machine that ran both syntheses at the same time).
+machine; the synthesis figures are from `make synth` runs of commit ad12af5).
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -146,32 +148,46 @@ machine that ran both syntheses at the same time).
 | Lossless class with the integration guide's thresholds, host RX stalled | tail drops 0; fill 118 / 113 pages of 184 (gateway), 19 of 26 (sensor port) | no tail drop | `make test-fc_tx_xoff_25g`, `make test-fc_sensor_tx_xoff_10g` |
 | Credit-based shaper bandwidth against idleSlope | `cbs_bw_err_max_pct` 0.505 % | within the test plan's tolerance (1.6 to 13 %) | `make test-cbs_25g` |
 | Statistics under random traffic with snapshot and clear, and over-rate bursts | 113 counters equal to the model in every round; over-rate bursts counted (`STATS_OVF_COUNT`) and flagged | every counter exact; no silent loss | `make test-stats_overrate`, `make test-stats_rmw` |
-| Clock gating: every gated clock off after the block goes idle (reset hold 16) | `cg_off_cycles_max` 29 / 29 core cycles (seeds 1, 2); sensor port 10G 29 | within 64 core cycles | `make test-pwr_gate_idle_25g`, `make test-sensor_pwr_gate_idle_10g` |
-| Quiesce accept time, request to accept at the ports, traffic in both directions | `quiesce_accept_cycles_max` 192 / 242 (seeds 1, 2) of a bound of 293 at 25G; 208 (race test); sensor port 10G 516 of 581 | one maximum frame time plus 100 core cycles (293 at 25G, 581 at 10G for 1518 octets) | `make test-pwr_quiesce_25g`, `make test-pwr_quiesce_race_25g`, `make test-sensor_pwr_quiesce_10g` |
-| Test runs | 195 passed, 0 failed; 4 runs of the known-issue tests below failed (printed as KNOWN) | all pass | `make test` |
-| `.ci/run` wall time (lint, test, elab; clean clone, 8 cores, empty HOME; closing line `204 passed, 0 failed`) | 29 min 20 s (144 CPU-minutes; both syntheses ran on the same machine meanwhile; over the aim) | 10 minutes (aim) | `.ci/run` |
+| Clock gating: every gated clock off after the block goes idle (reset hold 16) | `cg_off_cycles_max` 30 / 29 core cycles (seeds 1, 2); sensor port 10G 29; one short received frame 30 (25G), 29 (10G), 30 (sensor port); receive-only traffic with `MERGE_EN` 34; with preemption, PFC and interrupt causes 34 | within 64 core cycles | `make test-pwr_gate_idle_25g`, `make test-sensor_pwr_gate_idle_10g`, `make test-pwr_rev_rx1_25g`, `make test-pwr_rev_rx1_10g`, `make test-sensor_pwr_rev_rx1_10g`, `make test-pwr_rev_merge_rx_25g`, `make test-pwr_mix_25g` |
+| RX start-of-frame wake: margin from the RX MAC's first gated edge to the frame's first word at its input, arrival swept against the gate's close, clock phase and +-100 ppm | `rx_wake_margin_cycles_min` 9 (25G), 28 (gateway 10G), 14 (sensor port); wake latency max 5.0 core cycles; no word lost | margin of at least 1 cycle, no loss at line rate | `make test-pwr_wake_margin_25g`, `make test-pwr_wake_margin_10g`, `make test-sensor_pwr_wake_margin_10g` |
+| Quiesce accept time, request to accept at the ports, traffic in both directions | `quiesce_accept_cycles_max` 194 / 233 (seeds 1, 2) of a bound of 293 at 25G; 206 (race test); sensor port 10G 514 of 581 | one maximum frame time plus 100 core cycles (293 at 25G, 581 at 10G for 1518 octets) | `make test-pwr_quiesce_25g`, `make test-pwr_quiesce_race_25g`, `make test-sensor_pwr_quiesce_10g` |
+| Formal proofs (FIFO, skid buffer, clock-gate enable register, quiesce sequencer) | 12 of 12 SymbiYosys tasks proved | all | `make formal` |
+| Test runs | 231 passed, 0 failed; 1 run of the known-issue test below failed (printed as KNOWN) | all pass | `make test` |
+| `.ci/run` wall time (lint, test, elab and formal side by side; clean clone, 8 cores, empty HOME; closing line `252 passed, 0 failed`) | 19 min 41 s (125 CPU-minutes; both syntheses ran on the machine during its first 5 minutes; over the aim) | 10 minutes (aim) | `.ci/run` |
 | Functional cover points; RTL lines; RTL branches (a run of an earlier tree, before preemption, time stamping, scheduling, flow control, statistics and power; not repeated) | 22 of 22 cover-point checks; 94.3 %; 91.1 % | all; 90%; 90% | `make coverage` |
-| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway: 383,186 cells, 62,358 flops, core +518.3 ps, host +2328.1 ps, TX PMA +1648.3 ps, RX PMA +1439.5 ps; sensor port: 233,434 cells, 40,623 flops, core +602.7 ps, host +2377.6 ps, TX PMA +1648.3 ps, RX PMA +1345.2 ps (`syn/README.rst`) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
+| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway: 385,232 cells, 62,385 flops, core +587.3 ps, host +2314.8 ps, TX PMA +1648.3 ps, RX PMA +1376.8 ps; sensor port: 234,941 cells, 40,657 flops, core +554.9 ps, host +2398.6 ps, TX PMA +1648.3 ps, RX PMA +1311.2 ps (commit ad12af5, `syn/README.rst`) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
 
 ## Known issues
 
 Tests that fail, listed as known issues (`<test>_KNOWN_ISSUE` in their make fragments; `make
 test` prints them as KNOWN and does not count them as failed):
 
-None at present.
+- `sensor_pwr_mix_10g`: with `MERGE_EN` and the lossless class preemptable on the sensor
+  port, frames of a class paused by the block's own PFC frame (looped back) still start up to
+  3159 ns after that frame, against the standard's 3072 ns reaction time and the integration
+  guide's 600 ns link response; the same with gating off, and 397 ns without `MERGE_EN`.
+  Suspected cause (reasoning, not probed): pause masks a class only at the selector's grant,
+  and frames already granted to the preemptable read context wait behind express traffic and
+  start late. `pwr_mix_25g` (gateway) passes, worst reaction 164 ns.
 
 Misses, weaknesses and limits found by the tests, by review and by reasoning:
 
 - Power: the specification's wake terms and the quiesce rules are on the power page; the
-  unit pages give each idle rule. The ready/valid masking of gated units toward each other
-  (a closed unit's held ready seen by an open gated neighbour) is a rule on the power page
-  that no checker covers for every interface. A shaper loses up to two cycles of idleSlope
-  when its class starts waiting while the selector's clock is stopped. The RX start-of-frame
-  wake margin (wake within 7 core cycles, the word reaches the MAC after more than 10.9) is
-  argued on the rate-adapter page; no test measures it. The quiesce bound counts from the
-  synchronized request, so an accept near the bound can exceed the target at the ports by
-  the synchronizer latency (the tests check the target at the ports). `PWR_CG_EN` resets to 0
-  (ungated); the driver's init enables gating.
+  unit pages give each idle rule. `vg_pwr_hs_sva` checks every unit-to-unit transfer with a
+  gated end and the core-domain follow terms in every top-level build; outside the power tests
+  no gate stops, so there it cannot fail, and several of its properties (listed in the test
+  plan) were never made to fire by a planted fault. The cross-domain follow terms (TXQ_HOST to
+  TXQ_CORE, RXCLS_CORE and RXCLS_HOST) and the hand-over of the time-stamp unit's statistics
+  record are checked by no property. A shaper loses up to two cycles of idleSlope when its
+  class starts waiting while the selector's clock is stopped. The RX start-of-frame hold
+  (36, 84 or 44 cycles per configuration and speed) is a design figure: no test measures it
+  against the worst rate-adapter FIFO level. The quiesce accept waits at least 10 cycles in
+  DRAIN (the ingress stop's round trip), and that allowance, the 10-cycle synchronizer
+  allowance of the bound and the host TVALID race at the accept decision hold at the stated
+  250 MHz host clock only. The formal proof of the sequencer and the wake sweep reach the
+  first-cycle wake rule; the gating monitor's idle moment counts a received frame until its
+  last word leaves the rate adapter. `PWR_CG_EN` resets to 0 (ungated); the driver's init
+  enables gating.
 - Time stamping: the TX phase record is presented 42 core cycles after the PMA read of the
   marked block, from an estimated worst return latency of about 30; nothing checks that a
   record never arrives later. A synchronizer flop that resolves late adds one core cycle to
@@ -217,15 +233,18 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   reach 25G line rate for short frames; with a 64-bit host bus the host side carries at most
   16 Gb/s. The host FIFO depths are chosen from the host bus width inside the units rather
   than passed from the configuration wrappers.
-- CI: `.ci/run` takes about 29 minutes against the 10-minute aim (36 bench builds of about a
-  minute each and 199 runs); long sweeps run on one seed. `make coverage`, the formal proofs
-  in `dv/formal` and the 30-mutant campaign are not run by CI or any make target here
-  (`dv/tests/stats/run_mutants.sh` runs four planted bugs by hand).
+- CI: `.ci/run` takes about 20 minutes against the 10-minute aim (the requirements' half
+  hour applies once coverage and mutants join): 44 bench builds (the top-level, RX-path,
+  flow-control, preemption and power groups each build their own `tb_vg_top` per
+  configuration because each compiles its own test package; one package would save about
+  8 builds) and 232 runs; long sweeps run on one seed. `make coverage` and the 30-mutant
+  campaign are not run by CI (`dv/tests/stats/run_mutants.sh` runs four planted bugs by
+  hand; the power checkers' planted bugs are listed in the test plan and `dv/formal/README.rst`).
 - Random stimulus depends on the build: a seed reproduces a run only with the same sources.
 - Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative slack in either
   configuration; after layout the slack will be smaller. Test-mode timing of
   `dft_cg_test_en` is not analysed (mission-mode case setting in the SDC, `syn/README.rst`).
-- Layout: `make pnr` stops before layout. The sensor-port netlist (233,434 cells) is past the
+- Layout: `make pnr` stops before layout. The sensor-port netlist (234,941 cells) is past the
   40,000 cells up to which one layout of the whole design is allowed, and the unit-by-unit
   layout is not written. No routed, DRC or corner figure exists, and hold slack is not checked
   anywhere yet. The gate-level checks (reset from X, `sensor_loopback_10g` on the netlist)
