@@ -15,8 +15,8 @@
 //   idle words). After a change of the state, the first two ptx_col_en cycles at or after it
 //   may show either word (the stage's registers follow the state one word late);
 // - a_mm_*: merge-event input (power page, "Clock gating"): a verify or respond event of the
-//   RX MAC while MERGE_EN is in pwr's register (pwr_mm_verify_rx / pwr_mm_respond_rx, read by
-//   upward name from vg_tsn_mac) in the next cycle, the register holds until a cycle with
+//   RX MAC while MERGE_EN is in pwr's register (pwr_mm_verify_rx / pwr_mm_respond_rx, bound as
+//   ports) in the next cycle, the register holds until a cycle with
 //   TXMM running (the merge takes it there), rises only after such an event, and is taken
 //   within MM_TAKE_MAX cycles of the event (it is a TXMM wake term: enable one cycle after
 //   the term, first edge one cycle later, plus one of margin);
@@ -62,6 +62,11 @@ module vg_pwr_hs_sva (
     input logic        txmm_pre_done,
     input logic        rxm_verify_rx,
     input logic        rxm_respond_rx,
+    // merge-event input register, pwr to txmm (ungated)
+    input logic        pwr_mm_verify_rx,
+    input logic        pwr_mm_respond_rx,
+    // RS fault state, rxra to the framer's fault stage (ungated)
+    input logic [ 1:0] ra_rs_tx,
     input logic        txmm_merge_en,
     // mPacket stream, txmm to txfr
     input logic        txmm_valid,
@@ -208,8 +213,8 @@ module vg_pwr_hs_sva (
   else $error("vg_pwr_hs_sva: rxm_respond_rx with RXMAC stopped");
 
   // ---- merge-event input register, pwr to txmm ----
-  wire mm_ver_q = vg_tsn_mac.pwr_mm_verify_rx;
-  wire mm_rsp_q = vg_tsn_mac.pwr_mm_respond_rx;
+  wire mm_ver_q = pwr_mm_verify_rx;
+  wire mm_rsp_q = pwr_mm_respond_rx;
   wire ev_ver = rxm_verify_rx && txmm_merge_en;
   wire ev_rsp = rxm_respond_rx && txmm_merge_en;
   logic ev_ver_d;
@@ -294,7 +299,7 @@ module vg_pwr_hs_sva (
 
   // RS fault state as the checker sees it: send remote fault or not, and the ptx_col_en
   // cycles seen at or after its last change (saturating at 2: the word is then decided).
-  wire       rs_rf = vg_tsn_mac.ra_rs_tx == RS_SEND_RF;
+  wire       rs_rf = ra_rs_tx == RS_SEND_RF;
   logic      rs_rf_q;
   logic [1:0] rs_words_q;
   wire       rs_chg = rs_rf != rs_rf_q;
@@ -324,7 +329,7 @@ module vg_pwr_hs_sva (
         txfr_xgc,
         txfr_ts_mark,
         "(RS state",
-        vg_tsn_mac.ra_rs_tx,
+        ra_rs_tx,
         rs_words,
         "words since its change)"
     );

@@ -178,9 +178,7 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   no gate stops, so there it cannot fail, and several of its properties (listed in the test
   plan) were never made to fire by a planted fault. The cross-domain follow terms (TXQ_HOST to
   TXQ_CORE, RXCLS_CORE and RXCLS_HOST) and the hand-over of the time-stamp unit's statistics
-  record are checked by no property. The checker reads the merge-event register and the RS
-  state by upward reference (its bind has no ports for them), and its `a_mm_*_source`
-  properties could fire after a datapath-only soft reset with an event pending (reasoning,
+  record are checked by no property. The checker's `a_mm_*_source` properties could fire after a datapath-only soft reset with an event pending (reasoning,
   not seen). A shaper loses up to two cycles of idleSlope when its
   class starts waiting while the selector's clock is stopped. The RX start-of-frame hold
   (36, 84 or 44 cycles per configuration and speed) is a design figure: no test measures it
