@@ -174,21 +174,21 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
 
 - Power: the specification's wake terms and the quiesce rules are on the power page; the
   unit pages give each idle rule. `vg_pwr_hs_sva` checks every unit-to-unit transfer with a
-  gated end and the core-domain follow terms in every top-level build; outside the power tests
-  no gate stops, so there it cannot fail, and several of its properties (listed in the test
-  plan) were never made to fire by a planted fault. The cross-domain follow terms (TXQ_HOST to
-  TXQ_CORE, RXCLS_CORE and RXCLS_HOST) and the hand-over of the time-stamp unit's statistics
-  record are checked by no property. The checker's `a_mm_*_source` properties could fire after a datapath-only soft reset with an event pending (reasoning,
-  not seen). A shaper loses up to two cycles of idleSlope when its
-  class starts waiting while the selector's clock is stopped. The RX start-of-frame hold
-  (36, 84 or 44 cycles per configuration and speed) is a design figure: no test measures it
-  against the worst rate-adapter FIFO level. The quiesce accept waits at least 10 cycles in
-  DRAIN (the ingress stop's round trip), and that allowance, the 10-cycle synchronizer
-  allowance of the bound and the host TVALID race at the accept decision hold at the stated
-  250 MHz host clock only. The formal proof of the sequencer and the wake sweep reach the
-  first-cycle wake rule; the gating monitor's idle moment counts a received frame until its
-  last word leaves the rate adapter. `PWR_CG_EN` resets to 0 (ungated); the driver's init
-  enables gating.
+  gated end and the core-domain follow terms in every top-level build; outside the power
+  tests no gate stops, so there it cannot fail, and several of its properties (listed in the
+  test plan) were never made to fire by a planted fault. The cross-domain follow terms
+  (TXQ_HOST to TXQ_CORE, RXCLS_CORE and RXCLS_HOST) and the hand-over of the time-stamp
+  unit's statistics record are checked by no property. The checker's `a_mm_*_source`
+  properties could fire after a datapath-only soft reset with an event pending (reasoning,
+  not seen). A shaper loses up to two cycles of idleSlope when its class starts waiting
+  while the selector's clock is stopped. The RX start-of-frame hold (36, 84 or 44 cycles per
+  configuration and speed) is a design figure: no test measures it against the worst
+  rate-adapter FIFO level. The quiesce accept waits at least 10 cycles in DRAIN (the ingress
+  stop's round trip), and that allowance, the 10-cycle synchronizer allowance of the bound
+  and the host TVALID race at the accept decision hold at the stated 250 MHz host clock
+  only. The formal proof of the sequencer and the wake sweep reach the first-cycle wake
+  rule; the gating monitor's idle moment counts a received frame until its last word leaves
+  the rate adapter. `PWR_CG_EN` resets to 0 (ungated); the driver's init enables gating.
 - Time stamping: the TX phase record is presented 42 core cycles after the PMA read of the
   marked block, from an estimated worst return latency of about 30; nothing checks that a
   record never arrives later. A synchronizer flop that resolves late adds one core cycle to
