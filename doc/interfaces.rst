@@ -6,7 +6,8 @@ and timing. Each unit's microarchitecture page (``doc/uarch``) lists its ports w
 Bit positions of sideband fields are in ``rtl/include/vg_sideband.vh``; register addresses in
 ``rtl/include/vg_regmap.vh``. ``NC`` is the number of classes, ``HDW`` the host data width.
 Signal prefixes name the driving unit (``txq_``, ``tsel_``, ``txmm_``, ``txfr_``, ``ptx_`` for
-pcs_tx, ``prx_`` for pcs_rx, ``ra_`` for rxra, ``rxm_`` for rxmac, ``rxc_`` for rxcls, ``pwr_``).
+pcs_tx, ``prx_`` for pcs_rx, ``ra_`` for rxra, ``rxm_`` for rxmac, ``rxc_`` for rxcls, ``psf_`` for
+psfp, ``pwr_``).
 
 General rules
 -------------
@@ -413,6 +414,49 @@ jabber limit is cut at the limit, ended with ``JABBER`` set; its ``rxm_len`` is 
 (the status leaves with the cut word, before the rest of the frame has arrived). The classifier
 counts the stored length from ``rxm_nbytes`` and does not use ``rxm_len``.
 
+Stream filtering and policing, psfp beside the classifier (``clk_core``)
+------------------------------------------------------------------------
+
+The per-stream filtering and policing unit (``rtl/psfp``, IEEE 802.1Q "Per-stream filtering and
+policing") watches the same RX MAC word stream as the classifier (``rxm_valid`` .. ``rxm_pmac``
+above, no back-pressure) and keeps, like the classifier, one frame context per MAC (express and
+preemptable; the words of the two may interleave at fragment boundaries). It never stores or
+changes a word: it hands the classifier two decisions per frame, through result registers per
+context at fixed latencies, and the classifier acts on them with its existing admission and
+end-of-frame discard (pages returned, the host never sees a byte of a discarded frame).
+
+* Start decision (``psf_hdr_*``), taken when the frame's word 1 (octets 8..15: the rest of the
+  source address and the first VLAN tag) has arrived: the stream handle and filter (or no
+  match), the stream gate state at that moment, a filter blocked by an earlier oversize frame,
+  and the internal priority value (IPV) of the gate's current entry. A frame that matches no
+  filter passes unchanged.
+* End decision (``psf_eof_*``), taken when the frame's last word has arrived and its length is
+  known: the maximum SDU size check, the gate's octet limit of the interval and the flow meter's
+  colour; the frame is discarded, or passes (yellow: with its DEI bit set on the way to the host).
+
+``VG_PSFP_HDR_LAT`` and ``VG_PSFP_EOF_LAT`` (``rtl/include/vg_psfp_impl.vh``) are the cycles from
+the word on ``rxm_*`` to the decision in the result registers; the classifier lengthens its
+delay line so that its contexts see each word no earlier than the decision it needs. The whole
+RX path gains at most 8 core cycles. The signal list, the discard reasons and the classifier's
+use of them are on the unit page (``doc/uarch/psfp.rst``, section "Classifier interface").
+
+Statistics of stream filtering use their own event record (one event per cycle at most, on a
+frame that matched a stream filter, at its end decision): ``psf_st_valid``,
+``psf_st_filter[4:0]`` (stream filter index) and ``psf_st_flags[7:0]`` (``VG_STP_*`` in
+``vg_sideband.vh``: MATCH, PASS (the stream gate passed it), GATE_DROP (the gate discarded it),
+SDU_PASS, SDU_DROP, RED). The statistics unit counts them in a pipe of its own (``PSF``, per
+stream filter the six IEEE 802.1Q stream filter counters), read in the register window
+``0xD000``; it loses none.
+
+Interrupt causes from psfp (``psf_irq_ev``, one-cycle pulses): [0] ``PSFP_FLT_BLOCKED``, a stream
+filter became blocked by an oversize frame; [1] ``PSFP_GATE_CLOSED``, a stream gate became
+closed by an invalid RX frame or by an exceeded octet limit.
+
+Power: psfp runs on the RX classifier's core clock (``clk_rxcls_core``, gate RXCLS_CORE);
+``psf_idle`` (registered) joins the classifier's idle flag, and a stream-gate list event that
+must be acted on while the clock is closed is a wake term of RXCLS_CORE (the power page and
+the unit page say which).
+
 PTP time bus (tsu to tsel and txfr, ``clk_core``)
 --------------------------------------------------
 
@@ -503,6 +547,7 @@ tsu         ``tsu_st_``              a completion dropped (``VG_STS_*``)
 rxmac       ``rxm_st_``              a frame ended, after reassembly (``VG_STR_*``)
 rxmac       ``rxm_mm_st_``           merge receive events at an mPacket end (``VG_SRM_*``)
 rxcls       ``rxc_st_``              a frame's fate in the classifier (``VG_STC_*``)
+psfp        ``psf_st_``              a stream-filtered frame's fate (``VG_STP_*``; own record)
 ==========  =======================  ===================================================
 
 The statistics unit counts every event (TX sources into the TX bank, RX sources into the RX

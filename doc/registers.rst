@@ -44,7 +44,10 @@ base        unit    contents
 0x9000      rxcls   filters, VLAN map, class limits and fill, flow-control levels
 0xA000      tsu     PTP clock, PPS, capture, timestamp latencies and completions
 0xB000      stats   RMON, per-class, merge and drop counters; snapshot
-0xC000+ \-          undefined
+0xC000      psfp    stream identification, stream filters, flow meters (0x000..0x7FF), stream
+                    gates and their lists (0x800..0xFFF); unit page ``doc/uarch/psfp.rst``
+0xD000      stats   per stream filter counters (pipe ``PSF``); unit page ``doc/uarch/stats.rst``
+0xE000+ \-          undefined
 ==========  ======  =========================================
 
 pwr window (0x0000)

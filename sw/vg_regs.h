@@ -21,6 +21,8 @@
 #define VG_WIN_RXCLS                 0x9u
 #define VG_WIN_TSU                   0xAu
 #define VG_WIN_STATS                 0xBu
+#define VG_WIN_PSFP                  0xCu  /* stream filtering and policing */
+#define VG_WIN_STATS_PSF             0xDu  /* statistics: per stream filter counters */
 #define VG_GLB_ID                    0x0u
 #define VG_GLB_VERSION               0x4u
 #define VG_GLB_CONFIG                0x8u
@@ -91,6 +93,8 @@
 #define VG_IRQ_WAKE                  0x14u  /* wake raised while quiesced */
 #define VG_IRQ_FEC_LOCK_LOSS         0x15u  /* BASE-R FEC block lock fell */
 #define VG_IRQ_FEC_UNCORR            0x16u  /* uncorrectable FEC block while FEC locked */
+#define VG_IRQ_PSFP_FLT_BLOCKED      0x17u  /* a stream filter blocked by an oversize frame */
+#define VG_IRQ_PSFP_GATE_CLOSED      0x18u  /* a stream gate closed (invalid RX, octets) */
 #define VG_LST_BLOCK_LOCK            0x0u
 #define VG_LST_HI_BER                0x1u
 #define VG_LST_LOCAL_FAULT           0x2u

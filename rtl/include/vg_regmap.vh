@@ -19,6 +19,8 @@ localparam [3:0]   VG_WIN_RXMAC      = 4'h8;
 localparam [3:0]   VG_WIN_RXCLS      = 4'h9;
 localparam [3:0]   VG_WIN_TSU        = 4'ha;
 localparam [3:0]   VG_WIN_STATS      = 4'hb;
+localparam [3:0]   VG_WIN_PSFP       = 4'hc; // stream filtering and policing
+localparam [3:0]   VG_WIN_STATS_PSF  = 4'hd; // statistics: per stream filter counters
 // GLB window.
 localparam [11:0]  VG_GLB_ID            = 12'h000;
 localparam [11:0]  VG_GLB_VERSION       = 12'h004;
@@ -94,6 +96,8 @@ localparam integer VG_IRQ_QUIESCE_DENY  = 19; // quiesce request denied
 localparam integer VG_IRQ_WAKE          = 20; // wake raised while quiesced
 localparam integer VG_IRQ_FEC_LOCK_LOSS = 21; // BASE-R FEC block lock fell
 localparam integer VG_IRQ_FEC_UNCORR    = 22; // uncorrectable FEC block while FEC locked
+localparam integer VG_IRQ_PSFP_FLT_BLOCKED = 23; // a stream filter blocked by an oversize frame
+localparam integer VG_IRQ_PSFP_GATE_CLOSED = 24; // a stream gate closed (invalid RX, octets)
 // LINK_STATUS bits.
 localparam integer VG_LST_BLOCK_LOCK    = 0;
 localparam integer VG_LST_HI_BER        = 1;

@@ -115,6 +115,14 @@ localparam integer VG_STC_FILTER     = 1;  // no address match, dropped
 localparam integer VG_STC_TAIL_DROP  = 2;  // buffer or class limit, dropped (class)
 localparam integer VG_STC_BAD_DROP   = 3;  // bad status, dropped
 localparam integer VG_STC_DISCARD    = 4;  // reassembly discarded (preemptable context)
+// Stream filtering and policing (psf_st_*), one event per frame that matched a stream filter.
+localparam integer VG_STP_W          = 8;
+localparam integer VG_STP_MATCH      = 0;  // matched the filter (MatchingFramesCount)
+localparam integer VG_STP_PASS       = 1;  // passed the stream gate (PassingFramesCount)
+localparam integer VG_STP_GATE_DROP  = 2;  // discarded by the gate (NotPassingFramesCount)
+localparam integer VG_STP_SDU_PASS   = 3;  // passed the maximum SDU size (PassingSDUCount)
+localparam integer VG_STP_SDU_DROP   = 4;  // over the maximum SDU size (NotPassingSDUCount)
+localparam integer VG_STP_RED        = 5;  // discarded red by the flow meter (REDFramesCount)
 // Time-stamp unit (tsu_st_*).
 localparam integer VG_STS_CPL_DROP   = 0;  // completion dropped, FIFO full
 // TX timestamp end status (txfr_ts_status).
