@@ -269,8 +269,8 @@ rxm_respond_rx        1    rxmac one-cycle event: an SMD-R mPacket with a good m
 txmm_exp_done         1    one cycle: txmm took the eof word of a frame from the express context
                            (or dropped it); one pulse per frame, in grant order, for every frame
                            not returned by ``txmm_X_ret``
-pwr_link_ok           1    pwr level to txmm: the link is up (``prx_block_lock``, no
-                           ``prx_hi_ber``, ``ra_fault_state`` OK)
+pwr_link_ok           1    pwr level to txmm, registered: the link is up (``prx_block_lock``,
+                           no ``prx_hi_ber``, ``ra_fault_state`` OK in the previous cycle)
 pwr_mm_link_chg       1    pwr to txmm: a change of ``pwr_link_ok`` held in an ungated register
                            until TXMM runs, one cycle in the merge's clock; verification restarts
                            (TX MAC merge page, "Link failure")

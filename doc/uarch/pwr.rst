@@ -175,8 +175,8 @@ cycle the register is taken keeps it set, so no event is lost. Received frames t
 only for a verify or respond event, never for their own length.
 
 Link-event input: ``pwr_link_ok`` (block lock, no hi_ber and the RS link-fault state OK, from
-``prx_block_lock``, ``prx_hi_ber`` and ``ra_fault_state``, all in ``clk_core``) goes to the
-merge as a level. A register on the ungated clock keeps its value of the previous cycle; a
+``prx_block_lock``, ``prx_hi_ber`` and ``ra_fault_state``, all in ``clk_core``) is registered
+once on the ungated core clock (one cycle after the statuses) and goes to the merge as a level. A register on the ungated clock keeps its value of the previous cycle; a
 difference sets a one-entry link-event register, which holds until TXMM runs, like the
 merge-event register, and drives ``pwr_mm_link_chg``: the merge restarts verification on it (TX
 MAC merge page, "Link failure"), also when the link failed and came back while TXMM was closed.

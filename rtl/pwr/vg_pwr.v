@@ -157,6 +157,7 @@ module vg_pwr #(
   wire             ingress_stopped_core;
   wire             host_new_frame_core;
   reg              host_new_frame_q;
+  reg              link_ok_q;
 
   generate
     // The cause vector port above is written out for VG_IRQ_W causes.
@@ -339,7 +340,17 @@ module vg_pwr #(
 
   // Link up for the merge's verification (TX MAC merge page, "Link failure"): the statuses are
   // clk_core levels (pcs_rx synchronizes its own; the rate adapter's fault state is on clk_core).
-  assign pwr_link_ok = prx_block_lock && !prx_hi_ber && (ra_fault_state == VG_RS_OK);
+  // Registered: the statuses come from other units and the merge and the link-event register
+  // read the level in their own first stage, so no path runs through this unit combinationally.
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      link_ok_q <= 1'b0;
+    end else begin
+      link_ok_q <= prx_block_lock && !prx_hi_ber && (ra_fault_state == VG_RS_OK);
+    end
+  end
+
+  assign pwr_link_ok = link_ok_q;
 
   vg_pwr_cgctl #(
     .NUM_CLASSES(NUM_CLASSES),
