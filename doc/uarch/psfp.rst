@@ -84,6 +84,38 @@ A query answered closed sets the gate's closed-due-to-invalid-RX state when
 GateClosedDueToInvalidRxEnable is set (the gate then answers closed until software clears it).
 ``vg_psfp_gates`` raises ``psf_irq_ev[1]`` when either state is set.
 
+Ports of ``vg_psfp_gates`` (parameters ``GATES`` = ``PSFP_GATES``, ``GCL_ENTRIES`` =
+``PSFP_GCL_ENTRIES``, ``GATE_LAT`` = ``VG_PSFP_GATE_LAT``, each checked at elaboration):
+
+==================  ===  ===  ===================================================================
+port                dir  w    meaning
+==================  ===  ===  ===================================================================
+clk                 in   1    gated core clock of RXCLS_CORE (``clk_rxcls_core``)
+clk_aon             in   1    free-running core clock (``clk_core``): the time-step flag only
+rst_n               in   1    datapath reset of the unit
+tsu_time_sec        in   48   PTP time bus (interface page, "PTP time bus")
+tsu_time_ns         in   30
+tsu_time_step       in   1
+gq_*, ga_*          in/  --   gate query and answer, as in the table above
+                    out
+gc_*, gc_ok*        in/  --   octet charge and answer, as in the table above
+                    out
+rb_req              in   1    core register bus (interface page, "Core register bus") for the
+                              sub-window 0x800..0xFFF: the unit top forwards a request of its
+                              window with ``rb_addr[11]`` set
+rb_wr               in   1
+rb_addr             in   12   byte offset within the psfp window (bit 11 is 1)
+rb_wdata            in   32
+rb_lock             in   1
+gt_rb_ack           out  1    one answer per request
+gt_rb_rdata         out  32
+gt_rb_err           out  1
+gt_irq_closed       out  1    one cycle: a gate became closed (invalid RX or octets exceeded);
+                              ``psf_irq_ev[1]``
+gt_idle             out  1    registered idle flag (joins ``psf_idle``)
+gt_wake             out  1    wake term of RXCLS_CORE (section "Stream gates, power")
+==================  ===  ===  ===================================================================
+
 Register conventions
 --------------------
 
