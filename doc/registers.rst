@@ -115,7 +115,9 @@ MM_VERIFY_OK, [13] MM_VERIFY_FAIL, [14] GCL_CFG_DONE (the operational schedule s
 GCL_CFG_ERR (ConfigChangeError), [16] STATS_SNAP (snapshot done), [17] STATS_OVF (a statistics
 event was lost; never expected), [18] QUIESCE_ACC, [19] QUIESCE_DENY, [20] WAKE, [21]
 FEC_LOCK_LOSS (the FEC block lock fell), [22] FEC_UNCORR (an uncorrectable FEC block while FEC
-locked). The unit pages
+locked), [23] PSFP_FLT_BLOCKED (a stream filter became blocked by an oversize frame), [24]
+PSFP_GATE_CLOSED (a stream gate became closed by an invalid RX frame or an exceeded octet
+limit). The unit pages
 and the unit windows below define when each event fires. ``irq`` is a level in ``clk_host``,
 two-flop synchronized from the core.
 
@@ -640,3 +642,12 @@ from the first cycle after the reset; counter reads and writes during the init s
 answered as at any time and exact; ``STATS_CMD`` writes are ignored until ``INIT_DONE`` reads 1. A snapshot is read with ``SNAP_SEL`` set once ``SNAP_DONE`` is set;
 every snapshot counter is the count of exactly the events whose record reached the unit in the
 cycle of the SNAPSHOT write or earlier.
+
+psfp window (0xC000)
+--------------------
+
+Offsets 0x000..0x7FF (identification entries, stream filters, flow meters, their staging,
+write-command and read-back registers, the blocked and MarkAllFramesRed states): the register
+table of the unit page ``doc/uarch/psfp.rst``, section "Register map (window 0xC000, offsets
+0x000..0x7FF)". Offsets 0x800..0xFFF (stream gates and their lists): the same page, section
+"Stream gates". Offsets in the map are ``VG_PSFP_*`` in ``rtl/include/vg_regmap.vh``.

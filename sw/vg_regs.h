@@ -69,7 +69,7 @@
 #define VG_MACCTL_RX_EN              0x1u
 #define VG_MACCTL_SPEED_25G          0x4u
 #define VG_MACCTL_SOFT_RST           0x8u
-#define VG_IRQ_W                     0x17u
+#define VG_IRQ_W                     0x19u
 #define VG_IRQ_BLOCK_LOCK            0x0u  /* block_lock changed */
 #define VG_IRQ_HI_BER                0x1u  /* hi_ber changed */
 #define VG_IRQ_LOCAL_FAULT           0x2u  /* local fault reception changed */
@@ -224,6 +224,49 @@
 #define VG_RXC_CTRL_DEFCLS_LSB       0x8u
 #define VG_RXC_UC_ENTRIES            0x10u
 #define VG_RXC_HASH_BINS             0x100u
+#define VG_PSFP_CTRL                 0x0u  /* [0] EN, [3:1] DEF_PRIO */
+#define VG_PSFP_INFO                 0x4u  /* table sizes */
+#define VG_PSFP_FLT_BLOCK            0x8u  /* W1C blocked state per filter */
+#define VG_PSFP_MTR_RED              0xCu  /* W1C MarkAllFramesRed state per meter */
+#define VG_PSFP_SID_STG0             0x100u  /* address octets 0..3 */
+#define VG_PSFP_SID_STG1             0x104u  /* address octets 4..5, TYPE, TAG, VALID */
+#define VG_PSFP_SID_STG2             0x108u  /* VID, HANDLE */
+#define VG_PSFP_SID_WR               0x10Cu  /* commit staging to entry (index) */
+#define VG_PSFP_SID_RD               0x110u  /* load entry into read-back (index) */
+#define VG_PSFP_SID_RB0              0x114u  /* read-back, layout of SID_STG0..2 */
+#define VG_PSFP_FLT_STG0             0x200u  /* HANDLE, ANY_HANDLE, PRIO, ANY_PRIO, VALID */
+#define VG_PSFP_FLT_STG1             0x204u  /* MAX_SDU, BLOCK_EN */
+#define VG_PSFP_FLT_STG2             0x208u  /* GATE, GATE_EN, METER, METER_EN */
+#define VG_PSFP_FLT_WR               0x20Cu
+#define VG_PSFP_FLT_RD               0x210u
+#define VG_PSFP_FLT_RB0              0x214u  /* read-back, layout of FLT_STG0..2 */
+#define VG_PSFP_MTR_STG0             0x300u  /* CIR mantissa [15:0], shift [20:16] */
+#define VG_PSFP_MTR_STG1             0x304u  /* EIR mantissa [15:0], shift [20:16] */
+#define VG_PSFP_MTR_STG2             0x308u  /* CBS octets [22:0] */
+#define VG_PSFP_MTR_STG3             0x30Cu  /* EBS octets [22:0] */
+#define VG_PSFP_MTR_STG4             0x310u  /* CF, COLOR_AWARE, DROP_YELLOW, MARK_RED_EN */
+#define VG_PSFP_MTR_WR               0x314u
+#define VG_PSFP_MTR_RD               0x318u
+#define VG_PSFP_MTR_RB0              0x31Cu  /* read-back: STG0..4, then the two buckets */
+#define VG_PSFP_CTRL_EN              0x0u
+#define VG_PSFP_CTRL_PRIO_LSB        0x1u
+#define VG_PSFP_SID_TYPE             0x10u  /* SID_STG1: 0 destination, 1 source address */
+#define VG_PSFP_SID_TAG_LSB          0x11u  /* SID_STG1 [18:17]: 1 tagged, 2 priority, 3 all */
+#define VG_PSFP_SID_VALID            0x1Fu
+#define VG_PSFP_SID_HANDLE_LSB       0x10u  /* SID_STG2 [31:16] */
+#define VG_PSFP_FLT_ANY_HANDLE       0x10u  /* FLT_STG0 */
+#define VG_PSFP_FLT_PRIO_LSB         0x11u
+#define VG_PSFP_FLT_ANY_PRIO         0x14u
+#define VG_PSFP_FLT_VALID            0x1Fu
+#define VG_PSFP_FLT_BLOCK_EN         0x10u  /* FLT_STG1 */
+#define VG_PSFP_FLT_GATE_EN          0x7u  /* FLT_STG2 [2:0] GATE */
+#define VG_PSFP_FLT_METER_LSB        0x8u  /* FLT_STG2 [11:8] METER */
+#define VG_PSFP_FLT_METER_EN         0xFu
+#define VG_PSFP_MTR_SHIFT_LSB        0x10u  /* MTR_STG0/1 [20:16] */
+#define VG_PSFP_MTR_CF               0x0u  /* MTR_STG4 */
+#define VG_PSFP_MTR_COLOR_AWARE      0x1u
+#define VG_PSFP_MTR_DROP_YELLOW      0x2u
+#define VG_PSFP_MTR_MARK_RED_EN      0x3u
 #define VG_TSU_CTRL                  0x0u  /* [0] RX_TS_EN [1] PPS_EN [5:4] CAP_EDGE */
 #define VG_TSU_STATUS                0x4u  /* W1C: [0] CPL_OVERFLOW [1] CAP_VALID [2] OVR */
 #define VG_TSU_CMD                   0x8u  /* [0] SET [1] STEP (self-clearing) */

@@ -127,6 +127,376 @@ entry with the read-command register and read the copy it loads into read-back r
 Configuration lock (``rb_lock``) as in the other windows: the table writes and enables are
 lockable; state clears (blocked filter, closed gate) and counters are not.
 
-*To be written: register map of the window, frame contexts and decision pipeline, timing of
-the start and end decisions, classifier interface, meter arithmetic, gate lists, power,
-statistics.*
+The sections below up to "Stream gates" are the specification of the identification, filter
+and meter part (``vg_psfp``, ``vg_psfp_sid``, ``vg_psfp_flt``, ``vg_psfp_mtr``,
+``vg_psfp_regs``). Cycle numbers count core cycles of ``clk_core`` from the cycle ``t`` in which
+the word named is on ``rxm_*``.
+
+Ports of ``vg_psfp``
+--------------------
+
+Parameters ``SID_ENTRIES``, ``FILTERS``, ``GATES``, ``GCL_ENTRIES``, ``METERS`` (the table of
+section "Parameters"; ranges checked at elaboration: 1..32 entries and filters, 1..8 gates,
+1..16 meters).
+
+=====================  ===  ===  ==================================================================
+port                   dir  w    meaning
+=====================  ===  ===  ==================================================================
+**clocks and resets**
+clk                    in   1    RXCLS_CORE gated core clock (``clk_rxcls_core``)
+clk_aon                in   1    free-running core clock (``clk_core``): meter time, gate time step
+dp_rst_n               in   1    datapath reset (``dp_rst_core_n``): contexts, pipelines, states,
+                                 buckets
+rst_n                  in   1    register reset (``rst_core_n``): tables and ``PSFP_CTRL``, the
+                                 gates (kept through a soft reset)
+**RX MAC stream**                ``rxm_valid``, ``rxm_data``, ``rxm_nbytes``, ``rxm_sof``,
+                                 ``rxm_eof``, ``rxm_pmac``, ``rxm_status`` (inputs, as the
+                                 classifier's)
+**PTP time bus**                 ``tsu_time_sec`` 48, ``tsu_time_ns`` 30, ``tsu_time_step`` (inputs)
+**classifier**                   ``psf_hdr_drop`` 2, ``psf_hdr_ipv_valid`` 2, ``psf_hdr_ipv`` 6,
+                                 ``psf_eof_drop`` 2, ``psf_eof_yellow`` 2 (outputs, section
+                                 "Classifier interface")
+**register bus**                 ``rb_req_psfp``, ``rb_wr``, ``rb_addr`` 12, ``rb_wdata`` 32,
+                                 ``rb_lock`` (inputs); ``psf_rb_ack``, ``psf_rb_rdata`` 32,
+                                 ``psf_rb_err`` (outputs): two cycles after the request for
+                                 0x000..0x7FF, as ``vg_psfp_gates`` answers for 0x800..0xFFF
+**events**
+psf_st_valid           out  1    statistics record (section "Statistics events")
+psf_st_filter          out  5    filter index
+psf_st_flags           out  8    ``VG_STP_*``
+psf_irq_ev             out  2    [0] PSFP_FLT_BLOCKED, [1] PSFP_GATE_CLOSED (one-cycle pulses)
+**power**
+pwr_run_rxcls_core     in   1    the gated clock has an edge at the end of this cycle (masks)
+psf_idle               out  1    registered idle flag (section "Power")
+psf_wake               out  1    wake term of RXCLS_CORE (``gt_wake``)
+=====================  ===  ===  ==================================================================
+
+Register map (window 0xC000, offsets 0x000..0x7FF)
+---------------------------------------------------
+
+Offsets are within the window; ``vg_psfp_regs`` answers them, ``vg_psfp_gates`` answers
+0x800..0xFFF. Access types and ``L`` (lockable: PSLVERR on write while ``CFG_LOCK.LOCK``) as in
+the register map's rules. Every offset not listed answers with error (PSLVERR, reads zero).
+``S``, ``F`` and ``M`` are ``PSFP_SID_ENTRIES``, ``PSFP_FILTERS`` and ``PSFP_METERS``; an index at
+or above the table size written to a command register answers with error and changes nothing.
+
+============  ===============  ====  ==  =====  ================================================
+offset        name             type  L   reset  fields
+============  ===============  ====  ==  =====  ================================================
+0x000         PSFP_CTRL        RW    L   0      [0] EN: the unit identifies streams; 0: every
+                                                frame passes unchanged, no statistics event, no
+                                                meter or gate changes. [3:1] DEF_PRIO: priority
+                                                of an untagged frame (filter priority match)
+0x004         PSFP_INFO        RO        cfg    [7:0] S, [15:8] F, [23:16] M, [31:24]
+                                                ``PSFP_GATES``
+0x008         PSFP_FLT_BLOCK   W1C       0      bit f: filter f is blocked
+                                                (StreamBlockedDueToOversizeFrame); a write of 1
+                                                clears it. Bits at or above F read 0
+0x00C         PSFP_MTR_RED     W1C       0      bit m: meter m is in the MarkAllFramesRed state;
+                                                a write of 1 clears it
+0x100         SID_STG0         RW        0      address octets 0..3 (octet 0, the first on the
+                                                line, in [7:0])
+0x104         SID_STG1         RW        0      [15:0] address octets 4..5; [16] TYPE: 0 null
+                                                stream identification (destination address),
+                                                1 source MAC and VLAN identification (source
+                                                address); [18:17] TAG: 1 tagged, 2 priority,
+                                                3 all, 0 matches no frame; [31] VALID
+0x108         SID_STG2         RW        0      [11:0] VID; [31:16] HANDLE (stream handle)
+0x10C         SID_WR           W     L   \-     write the index i: entry i := staging (one
+                                                cycle, atomic); reads 0
+0x110         SID_RD           W         \-     write the index i: SID_RB0..2 := entry i;
+                                                reads 0
+0x114..0x11C  SID_RB0..2       RO        0      entry copy, layout of SID_STG0..2
+0x200         FLT_STG0         RW        0      [15:0] HANDLE; [16] ANY_HANDLE (wildcard);
+                                                [19:17] PRIO; [20] ANY_PRIO (wildcard);
+                                                [31] VALID
+0x204         FLT_STG1         RW        0      [13:0] MAX_SDU (octets, 0: no limit);
+                                                [16] BLOCK_EN
+                                                (StreamBlockedDueToOversizeFrameEnable)
+0x208         FLT_STG2         RW        0      [2:0] GATE; [7] GATE_EN; [11:8] METER;
+                                                [15] METER_EN
+0x20C         FLT_WR           W     L   \-     write the index f: filter f := staging, and its
+                                                blocked state is cleared
+0x210         FLT_RD           W         \-     FLT_RB0..2 := filter f
+0x214..0x21C  FLT_RB0..2       RO        0      filter copy, layout of FLT_STG0..2
+0x300         MTR_STG0         RW        0      CIR: [15:0] mantissa, [20:16] shift (section
+                                                "Meter arithmetic")
+0x304         MTR_STG1         RW        0      EIR: same layout
+0x308         MTR_STG2         RW        0      [22:0] CBS, octets
+0x30C         MTR_STG3         RW        0      [22:0] EBS, octets
+0x310         MTR_STG4         RW        0      [0] CF (coupling flag); [1] COLOR_AWARE;
+                                                [2] DROP_YELLOW (DropOnYellow); [3] MARK_RED_EN
+                                                (MarkAllFramesRedEnable)
+0x314         MTR_WR           W     L   \-     write the index m: meter m := staging; its
+                                                committed bucket := CBS, excess bucket := EBS,
+                                                last time := now, MarkAllFramesRed cleared
+0x318         MTR_RD           W         \-     MTR_RB0..6 := meter m
+0x31C..0x32C  MTR_RB0..4       RO        0      meter copy, layout of MTR_STG0..4
+0x330         MTR_RB5          RO        0      committed bucket at the read command, in
+                                                1/256 octet (as stored, before any refill)
+0x334         MTR_RB6          RO        0      excess bucket, same units
+============  ===============  ====  ==  =====  ================================================
+
+Staging registers are not lockable (they change nothing until committed); the write commands
+and ``PSFP_CTRL`` are. Reserved bits of staging registers read 0. The tables, ``PSFP_CTRL`` and
+the staging registers are reset by ``rst_core_n`` (kept through a soft reset); the blocked and
+MarkAllFramesRed states and the buckets by the datapath reset. After a datapath reset the
+buckets are empty and the last time is zero: they fill at their rates from there; a write
+command starts a meter full.
+
+Atomic commit: a write command copies the staging registers into the entry at the end of the
+register access cycle; every decision stage reads each table once per frame (identification
+entries in h0, filter entries and blocked states in h1, meter entries in mr, below), so a frame
+sees the old or the new entry. A meter operation that is in the meter pipeline when its meter
+is written finishes with the old entry and writes no state; the operations that read the meter
+after the write see the new entry and the full buckets.
+
+Frame contexts and decision pipeline
+------------------------------------
+
+Two contexts, express (``rxm_pmac`` = 0) and preemptable (1), each with a word index, an octet
+count (sum of ``rxm_nbytes``), the destination address and source address octets 0..1 of its
+word 0, and the start decision's results (filter, gate, interval tag, SDU limit, meter). A
+``sof`` word starts the context's frame; a ``sof`` on a context whose frame has no ``eof`` yet
+abandons that frame (no end decision, no event; the classifier drops it). Word 1 (octets
+8..15) gives the source address octets 2..5, the Ethertype at octets 12..13 and, when that is
+0x8100 or 0x88A8 (tagged, as the classifier's VLAN flag), the TCI: PCP [15:13], DEI [12], VID
+[11:0]. An untagged frame has VID 0, priority ``DEF_PRIO`` and DEI 0.
+
+The start pipeline (one word 1 per cycle at most, shared by both contexts, in order):
+
+=====  ======  ================================================================================
+stage  cycle   work (word 1 on ``rxm_*`` in cycle ``t``)
+=====  ======  ================================================================================
+h0     t + 1   every identification entry compared in parallel (``vg_psfp_sid``); lowest
+               matching index gives the stream handle
+h1     t + 2   every filter compared in parallel (``vg_psfp_flt``); lowest matching index gives
+               the filter, its fields and its blocked state; the gate query is decided
+gq     t + 3   ``gq_valid`` (registered) for a frame whose filter is not blocked and has
+               GATE_EN; answer in ``t + 3 + VG_PSFP_GATE_LAT``
+ga     t + 3   the answer is taken into the context (gate open, IPV, interval tag); the
+       + LAT   start result is formed
+res    t + 9   start result in the context's result registers (``VG_PSFP_HDR_LAT`` = 9), held
+               until the same context's next word 1 result lands
+=====  ======  ================================================================================
+
+Identification (IEEE 802.1CB, null stream identification and source MAC and VLAN stream
+identification): entry ``i`` matches when VALID, the address (destination address for TYPE 0,
+source address for TYPE 1) equals the entry's, and by TAG: 1 (tagged) the frame is tagged with a
+VID other than 0 equal to the entry's VID; 2 (priority) the frame is untagged or has VID 0; 3
+(all) any frame (VID ignored). TAG 0 matches no frame. Filter ``f`` matches a frame that has a
+stream handle when VALID, (ANY_HANDLE or HANDLE equal to the frame's handle) and (ANY_PRIO or
+PRIO equal to the frame's priority). A frame that no identification entry matches has no
+handle and matches no filter; a frame that matches no filter passes unchanged.
+
+The end pipeline (one ``eof`` per cycle at most, in order):
+
+=====  ======  ================================================================================
+stage  cycle   work (the ``eof`` word on ``rxm_*`` in cycle ``t``)
+=====  ======  ================================================================================
+e0     t       from ``rxm_*`` and the context: frame length ``L`` (octets DA to FCS, the
+               context's count plus ``rxm_nbytes``), the status check (below), the SDU
+               check; a failed SDU check with BLOCK_EN sets the filter's blocked state at the
+               end of this cycle
+e1     t + 1   ``gc_valid`` (registered) for a frame that passed its gate at the start and the
+               SDU check; answer in ``t + 1 + VG_PSFP_GATE_LAT``
+mr     t + 2   meter entry, last time and state read (meter pipeline, section "Meter
+               arithmetic")
+m0     t + 3   the charge answer decides whether the meter is charged; elapsed time; last time
+               written
+m1     t + 4   elapsed time normalized
+m2     t + 5   two 16 x 16 products (committed and excess rate)
+m3     t + 6   products shifted to tokens
+m4     t + 7   committed bucket: refill, green test, charge
+m5     t + 8   excess bucket: refill with the coupled overflow, yellow test, charge; colour;
+               MarkAllFramesRed
+res    t + 9   end result in the context's result registers (``VG_PSFP_EOF_LAT`` = 9) and the
+               statistics event on ``psf_st_*``
+=====  ======  ================================================================================
+
+The end decision is taken only for a frame whose start word 1 had its start decision, that
+ends with a good status (no ``RUNT``, no ``FRAG_ERR`` and no bit of ``VG_RXS_BAD_MASK`` in
+``rxm_status``; ``FWD_BAD`` of the classifier does not change this) and that matched a filter.
+Any other frame gets the end result "pass, not yellow", no charge and no event. A good frame of
+at least 64 octets has its ``eof`` at least six words after word 1, so its start results (in
+the context from ``t + 3 + LAT``) are there at e0 at any word cadence.
+
+Per filter, in the processing order of IEEE 802.1Q:
+
+1. Blocked at the start (the filter's blocked state was set when h1 read it): discarded at
+   the start (no gate query); end event MATCH, SDU_DROP.
+2. SDU check: the frame's SDU length is ``L - 16`` octets untagged and ``L - 20`` tagged
+   (destination and source address, FCS and the tag are not part of the service data unit);
+   over a MAX_SDU other than 0 it is discarded (SDU_DROP, and with BLOCK_EN the filter becomes
+   blocked and ``psf_irq_ev[0]`` pulses in ``t + 1`` when the state was clear); else SDU_PASS.
+   The frame was already admitted at the start: it is discarded at its end.
+3. Gate (GATE_EN): answered closed at the start: discarded at the start, GATE_DROP. Open: the
+   charge of ``L`` octets with the start's interval tag; ``gc_ok`` 0: discarded at the end,
+   GATE_DROP; else PASS. Without GATE_EN the frame passes (PASS), no query, no charge, no IPV.
+4. Meter (METER_EN, only for PASS): the colour (section "Meter arithmetic"); red, or yellow
+   with DROP_YELLOW: discarded at the end (RED); yellow otherwise: passes with DEI set on the
+   way to the host.
+
+The SDU lengths (16 and 20 octets of header and FCS) are this unit's reading of the maximum SDU
+size of IEEE 802.1Q and could not be checked against the standard's text here.
+
+Every discarded frame is discarded whole (the host never sees a byte of it); a frame discarded
+at the start is also flagged at its end (``psf_eof_drop``). ``PSFP_CTRL.EN`` is sampled at h0 only: a
+frame whose word 1 passes h0 while EN is 0 matches nothing and passes; a frame that matched has
+its end decision whatever EN is then.
+
+Ordering between frames: the blocked state set at e0 in cycle ``t_A`` is seen by every start
+decision whose word 1 is on ``rxm_*`` in cycle ``t_A - 1`` or later. Gate queries and charges
+reach the gates in the order of their word 1 and ``eof`` cycles; meter operations take effect
+in ``eof`` order, each seeing the state left by the one before, also back to back in
+consecutive cycles (express and preemptable frames on the same meter).
+
+Classifier interface
+--------------------
+
+Outputs of ``vg_psfp`` to ``vg_rxcls`` (``clk_core``, registered, index 0 express, 1 preemptable
+context):
+
+==================  ===  ======================================================================
+signal              w    meaning
+==================  ===  ======================================================================
+psf_hdr_drop        2    start result: discard the frame (filter blocked, or gate answered
+                         closed)
+psf_hdr_ipv_valid   2    start result: the frame passed an open gate whose current entry has
+                         an IPV
+psf_hdr_ipv         6    start result: that IPV (3 bits per context)
+psf_eof_drop        2    end result: the frame is discarded (at the start or at the end: SDU,
+                         octet limit, red, yellow with DROP_YELLOW)
+psf_eof_yellow      2    end result: the frame passes yellow; DEI is set towards the host
+==================  ===  ======================================================================
+
+Timing: the start result of a frame is in its context's register from ``t1 + 9`` (``t1``: word
+1 on ``rxm_*``) until ``t1' + 9`` of the context's next word 1, at least two cycles later; the
+end result from ``t + 9`` (``eof`` in ``t``) until ``t' + 9`` of the context's next ``eof``, at
+least one cycle later. The classifier places six more registers ahead of its ``s0``
+(``VG_RXC_PSFP_STAGES`` = 6), so word 1 is in its ``s2`` stage in cycle ``t1 + 9`` and an
+``eof`` word moves from ``d2`` into ``d3`` in cycle ``t + 9``: each result is read in exactly the
+one cycle in which it is that frame's. The whole RX path gains those six core cycles and no
+other; psfp itself adds nothing to the stream (it never stores or delays a word).
+
+Use in the classifier:
+
+* IPV class override: in ``s2`` of word 1 the frame's class is ``RXC_PCP_MAP[ipv]`` (clamped to
+  ``NC - 1``) when ``psf_hdr_ipv_valid``, else the class from the PCP or ``DEFAULT_CLASS`` as
+  before; the context takes it at its first line as before.
+* Start discard: ``psf_hdr_drop`` is latched with the class; the context drops the frame at its
+  first line (the line that holds word 1), like a dropped MAC control frame: no page, the rest
+  of its words discarded.
+* End discard: ``psf_eof_drop`` (merged into the ``eof`` word at ``d3``) drops the frame at its
+  ``eof`` with the existing end-of-frame discard: its pages return by RET.
+* Record: either drop makes the frame's one statistics record with the new flag
+  ``VG_STC_PSFP_DROP`` (``rxc_st_flags[5]``). Order of the one flag of a dropped frame: address
+  filter, stream filter at the start, MAC control, tail drop, discard (FRAG_ERR), bad, stream
+  filter at the end (the last cannot meet discard or bad: such frames get no end decision; at
+  the ``eof`` line it is taken before the page take, so no tail drop there).
+* DEI: with ``psf_eof_yellow`` on a tagged frame (classifier VLAN flag) the context sets bit 96 of
+  the frame's header line (``VG_RXC_HDR_DEI``); the egress splitter then sets bit 116 of the
+  frame's first data line (octet 14 bit 4, the DEI bit of the TCI) on its way into the beat
+  FIFO. The FCS is delivered as received (the RX MAC has checked it); the host sees DEI set on
+  a frame whose FCS was computed with DEI clear.
+
+With ``PSFP_CTRL.EN`` 0 (the reset value) or empty tables every result is 0 and the classifier
+behaves as before, six cycles later.
+
+Meter arithmetic (MEF 10.3 two-rate three-colour)
+--------------------------------------------------
+
+Rates: CIR and EIR are each a mantissa ``R_m`` (16 bits) and a shift ``R_s`` (5 bits), rate =
+``R_m * 2^-R_s`` octets per nanosecond (1 octet/ns = 8 Gb/s). Software writes the normalized
+form (``R_m`` of 2^15 or more where ``R_s`` allows): the rate resolution is then better than 2^-15
+(0.003 %) of the rate from 2^-16 octet/ns (about 0.12 Mb/s) up; at lower rates ``R_m`` falls below
+2^15 at ``R_s`` = 31 and the resolution is 1/``R_m`` (1 % needs ``R_m`` of 100, that is 23 kb/s).
+Rates up to 65535 octets/ns can be written; 3.125 octets/ns is 25 Gb/s.
+
+Buckets: committed ``B_c`` and excess ``B_e``, 32 bits each in units of 1/256 octet (up to CBS,
+EBS of at most 2^23 - 1 octets). Time: the meter time ``T`` is a 64-bit nanosecond count on the
+free-running core clock: it adds the PTP clock's advance of each cycle (``tsu_time_ns`` now minus
+one cycle before, plus 10^9 when the nanoseconds wrapped) and adds 0 in a cycle with
+``tsu_time_step``; so it follows the PTP time through frequency trims and never jumps with a
+step. It runs while RXCLS_CORE is gated, so a meter's elapsed time includes gated periods.
+
+Per operation (a frame of length ``L`` that passed the gate, on meter ``k`` with last time
+``T_k``), in order:
+
+1. ``D = T - T_k`` (m0; ``T_k := T`` for the next operation), limited to ``2^30 - 1`` ns (1.07 s).
+2. Normalize (m1): with ``p`` the position of the leading one of ``D``, ``s = max(0, p - 15)``,
+   ``d = D >> s`` (16 bits). The ``s`` low bits dropped lose less than ``2^-15`` of ``D``.
+3. Products (m2): ``P_c = d * CIR_m``, ``P_e = d * EIR_m`` (16 x 16 bits, one multiplier per
+   rate, the only multiplies).
+4. Tokens (m3): ``A_c = P_c * 2^(s + 8 - CIR_s)`` (left or right shift; a right shift drops the
+   fraction below 1/256 octet, less than one unit per operation), saturated at 2^32 - 1; ``A_e``
+   likewise from ``P_e`` and ``EIR_s``.
+5. Committed (m4): ``X = B_c + A_c``; ``O = max(0, X - CBS)`` (overflow), ``B_c' = min(CBS, X)``.
+   Green when (colour-blind or DEI 0) and not MarkAllFramesRed and ``L <= B_c'``: ``B_c' -= L``.
+6. Excess (m5): ``Y = B_e + A_e + (CF ? O : 0)``; ``B_e' = min(EBS, Y)``. Yellow when not green and
+   not MarkAllFramesRed and ``L <= B_e'``: ``B_e' -= L``. Else red.
+7. Red with MARK_RED_EN sets the meter's MarkAllFramesRed state (all its later frames are red
+   until software clears ``PSFP_MTR_RED``); the buckets are still refilled while it is set.
+
+CBS, EBS and ``L`` enter in the same units (octets times 256). With ``A_c`` saturated at 2^32 - 1
+and CBS, EBS below 2^31 units each, a saturated refill fills both buckets as the exact sum
+would. An elapsed time over 1.07 s counts as 1.07 s: exact for meters whose buckets fill from
+empty within that time (CBS / CIR and EBS / EIR below 1.07 s); a slower meter idle for longer is
+refilled by 1.07 s of tokens (a deviation from MEF 10.3, which has no limit). MEF 10.3's
+envelope rates CIRmax and EIRmax are not provided (the IEEE 802.1Q flow meter has none).
+
+Accuracy over 64 to 9216 octets: time is taken in whole nanoseconds of the PTP clock at each
+operation and never accumulates an error (each operation's end time is the next one's start);
+per operation the refill loses less than 2^-15 of the elapsed time (normalization) plus 1/256
+octet (token fraction), which is below 0.01 % of a 64-octet frame; the rate is within 2^-15 of the
+written rate for ``R_m`` of 2^15 or more. So a stream of frames of any length from 64 to 9216
+octets is metered within 1 % of CIR and EIR for rates of 23 kb/s and up (``R_m`` of 100 or more),
+and within 0.01 % for normalized rates. These are design figures from the arithmetic; the test
+that measures them is the verification plan's.
+
+Back to back: the committed bucket's loop (read, refill, test, charge) is the one stage m4 and
+the excess bucket's the one stage m5; the last time is read in mr and written in m0. An
+operation in m0, m4 or m5 whose previous operation (one cycle earlier in the same stage) was on
+the same meter and wrote takes that operation's result instead of the value it read
+(forwarding); two or more cycles apart the stored state is already written. So operations on
+one meter in consecutive cycles give the results of sequential processing.
+
+Meter state: per meter ``T_k`` (64 bits), ``B_c``, ``B_e`` (32 each) and MarkAllFramesRed, 129
+bits: 2064 bits at 16 meters, 516 at 4, in flops (below 4,096 bits); configuration 108 bits per
+meter in flops.
+
+Power
+-----
+
+``vg_psfp`` runs on ``clk_rxcls_core`` with the classifier; only the meter time counter and its
+input register run on the free-running ``clk_core`` (``clk_aon``). ``psf_idle`` is registered and
+is 1 when, in the cycle before its last edge, none of these held: a word on ``rxm_valid``; an
+operation in any start, end or meter stage; a register request or answer in flight; an
+interrupt or statistics pulse; and ``gt_idle`` of the gates is 1. An open frame with no words
+moving is not work (its context holds while the clock is stopped). ``psf_idle`` is ANDed with
+``rxcls_core_idle`` at the top level into the RXCLS_CORE idle input of pwr. Wake: RX words wake
+RXCLS_CORE with the RX MAC (power page); a register access to window 0xC wakes RXCLS_CORE;
+``psf_wake`` (``gt_wake`` of the gates) is a wake term of RXCLS_CORE. ``psf_st_valid``,
+``psf_irq_ev`` and ``psf_rb_ack`` are ANDed with ``pwr_run_rxcls_core``.
+
+Statistics events
+-----------------
+
+One record ``psf_st_*`` per end decision of a frame that matched a filter (good status, EN),
+in cycle ``t + 9``: ``psf_st_filter`` the filter index, ``psf_st_flags`` (``VG_STP_*``): MATCH
+always; SDU_DROP (blocked at the start, or over MAX_SDU) or SDU_PASS; with SDU_PASS one of
+GATE_DROP and PASS; with PASS and a meter RED when the meter discarded it (red, or yellow with
+DROP_YELLOW). Frames abandoned by a ``sof`` and frames with a bad status make no record. At most
+one record per cycle (one ``eof`` per cycle).
+
+Interrupt
+---------
+
+``psf_irq_ev[0]`` (cause ``PSFP_FLT_BLOCKED``, 23): one cycle in ``t + 1`` when an end decision
+sets the blocked state of a filter whose state was clear; ``psf_irq_ev[1]`` is ``gt_irq_closed``
+(cause 24).
+
+Stream gates
+------------
+
+*To be written with vg_psfp_gates: gate lists, gate power.*

@@ -115,6 +115,7 @@ localparam integer VG_STC_FILTER     = 1;  // no address match, dropped
 localparam integer VG_STC_TAIL_DROP  = 2;  // buffer or class limit, dropped (class)
 localparam integer VG_STC_BAD_DROP   = 3;  // bad status, dropped
 localparam integer VG_STC_DISCARD    = 4;  // reassembly discarded (preemptable context)
+localparam integer VG_STC_PSFP_DROP  = 5;  // discarded by stream filtering and policing
 // Stream filtering and policing (psf_st_*), one event per frame that matched a stream filter.
 localparam integer VG_STP_W          = 8;
 localparam integer VG_STP_MATCH      = 0;  // matched the filter (MatchingFramesCount)
