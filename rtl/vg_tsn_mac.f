@@ -6,6 +6,7 @@
 -f rtl/rxra/rxra.f
 -f rtl/rxmac/rxmac.f
 -f rtl/rxcls/rxcls.f
+-f rtl/psfp/psfp.f
 -f rtl/txq/txq.f
 -f rtl/tsel/tsel.f
 -f rtl/txmm/txmm.f

@@ -4,6 +4,9 @@ localparam integer VG_RXC_PAGE_LINES     = 8;  // lines per page
 localparam integer VG_RXC_PAGE_LINES_W   = 3;  // log2 of the lines per page
 localparam integer VG_RXC_HDR_LINE       = 0;  // header line index in a frame's first page
 localparam integer VG_RXC_DELAY_STAGES   = 3;  // delay registers after s0 before the contexts
+localparam integer VG_RXC_PSFP_STAGES    = 6;  // registers ahead of s0 for the psfp decisions
+localparam integer VG_RXC_HDR_DEI        = 96; // header line: set DEI on the host (yellow frame)
+localparam integer VG_RXC_DEI_BIT        = 116; // first data line: octet 14 bit 4, the TCI's DEI
 // Command FIFO depth and core-to-host FIFO sizes: per configuration (vg_cfg_*.vh).
 localparam integer VG_RXC_LF_DEPTH       = 6;  // egress line FIFO entries
 localparam integer VG_RXC_RAM_LAT        = 3;  // arbitration cycle to registered RAM output

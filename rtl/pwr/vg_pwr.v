@@ -56,7 +56,7 @@ module vg_pwr #(
   output wire [           13:0] pwr_max_len,
   output wire [           13:0] pwr_jabber_len,
   // interrupt sources (clk_core)
-  input  wire [           22:0] irq_ev,               // VG_IRQ_W bits
+  input  wire [           24:0] irq_ev,               // VG_IRQ_W bits
   input  wire                   prx_block_lock,
   input  wire                   prx_hi_ber,
   input  wire                   prx_signal_detect,
@@ -69,6 +69,7 @@ module vg_pwr #(
   input  wire                   s_axis_tx_tvalid,     // clk_host
   input  wire                   tsel_tx_wake,
   input  wire                   ra_rx_sof_wake,
+  input  wire                   psf_wake,             // psfp stream gates: wake RXCLS_CORE
   input  wire                   txfr_fc_valid,
   input  wire                   tsel_hold_req,
   input  wire                   txmm_cfg_hold,
@@ -115,7 +116,7 @@ module vg_pwr #(
   localparam [15:0] GATED_WINDOWS = (16'd1 << VG_WIN_TXQ) | (16'd1 << VG_WIN_TSEL) |
                                     (16'd1 << VG_WIN_TXMM) | (16'd1 << VG_WIN_TXFR) |
                                     (16'd1 << VG_WIN_RXMAC) | (16'd1 << VG_WIN_RXCLS) |
-                                    (16'd1 << VG_WIN_STATS);
+                                    (16'd1 << VG_WIN_STATS) | (16'd1 << VG_WIN_PSFP);
 
   wire             h_req_valid;
   wire             h_req_ready;
@@ -160,7 +161,7 @@ module vg_pwr #(
 
   generate
     // The cause vector port above is written out for VG_IRQ_W causes.
-    if (VG_IRQ_W != 23) begin : g_check_irq_w
+    if (VG_IRQ_W != 25) begin : g_check_irq_w
       vg_param_error_irq_w u_error ();
     end
   endgenerate
@@ -324,7 +325,9 @@ module vg_pwr #(
   assign rb_wake_gate[VG_GATE_TXMM]       = rb_wake_win[VG_WIN_TXMM];
   assign rb_wake_gate[VG_GATE_TXFR]       = rb_wake_win[VG_WIN_TXFR];
   assign rb_wake_gate[VG_GATE_RXMAC]      = rb_wake_win[VG_WIN_RXMAC];
-  assign rb_wake_gate[VG_GATE_RXCLS_CORE] = rb_wake_win[VG_WIN_RXCLS];
+  // psfp runs on the RXCLS_CORE clock: its window and its stream-gate wake open that gate.
+  assign rb_wake_gate[VG_GATE_RXCLS_CORE] = rb_wake_win[VG_WIN_RXCLS] || rb_wake_win[VG_WIN_PSFP] ||
+                                            psf_wake;
   assign rb_wake_gate[VG_GATE_RXCLS_HOST] = 1'b0;
   assign rb_wake_gate[VG_GATE_STATS]      = rb_wake_win[VG_WIN_STATS];
 
@@ -335,6 +338,7 @@ module vg_pwr #(
                    ({15'd0, run_core[VG_GATE_TXFR]} << VG_WIN_TXFR) |
                    ({15'd0, run_core[VG_GATE_RXMAC]} << VG_WIN_RXMAC) |
                    ({15'd0, run_core[VG_GATE_RXCLS_CORE]} << VG_WIN_RXCLS) |
+                   ({15'd0, run_core[VG_GATE_RXCLS_CORE]} << VG_WIN_PSFP) |
                    ({15'd0, run_core[VG_GATE_STATS]} << VG_WIN_STATS);
 
   // Link up for the merge's verification (TX MAC merge page, "Link failure"): the statuses are

@@ -32,7 +32,7 @@ module vg_pwr_glb_regs #(
   output wire [13:0] pwr_jabber_len,
   output wire        rb_lock,
   // interrupt sources
-  input  wire [22:0] irq_ev,             // VG_IRQ_W bits
+  input  wire [24:0] irq_ev,             // VG_IRQ_W bits
   input  wire        prx_block_lock,
   input  wire        prx_hi_ber,
   input  wire        prx_signal_detect,
@@ -56,7 +56,7 @@ module vg_pwr_glb_regs #(
 
   // The cause vector above is written out for VG_IRQ_W causes.
   generate
-    if (VG_IRQ_W != 23) begin : g_check_irq_w
+    if (VG_IRQ_W != 25) begin : g_check_irq_w
       vg_param_error_irq_w u_error ();
     end
   endgenerate
@@ -74,16 +74,16 @@ module vg_pwr_glb_regs #(
   reg  [13:0] max_len_q;
   reg  [13:0] jabber_len_q;
   reg         lock_q;
-  reg  [22:0] cause_q;
-  reg  [22:0] mask_q;
+  reg  [24:0] cause_q;
+  reg  [24:0] mask_q;
   reg  [31:0] scratch_q;
   reg  [ 8:0] cg_en_q;
   reg  [ 7:0] cg_hold_q;
   reg  [ 3:0] link_prev_q;
   wire [ 4:0] link_w;
-  wire [22:0] link_ev_w;
-  wire [22:0] set_w;
-  wire [22:0] clr_w;
+  wire [24:0] link_ev_w;
+  wire [24:0] set_w;
+  wire [24:0] clr_w;
   wire        wr_w;
   reg         known_w;
   reg         lockable_w;
@@ -93,7 +93,7 @@ module vg_pwr_glb_regs #(
 
   assign link_w = {prx_signal_detect, ra_fault_state == VG_RS_REMOTE_FAULT,
                    ra_fault_state == VG_RS_LOCAL_FAULT, prx_hi_ber, prx_block_lock};
-  assign link_ev_w = {19'd0, link_w[3:0] ^ link_prev_q};
+  assign link_ev_w = {21'd0, link_w[3:0] ^ link_prev_q};
   assign set_w     = irq_ev | link_ev_w;
   assign wr_w      = rb_req && rb_wr;
   // A frame length below the minimum frame would make every frame oversize or a jabber, and one
@@ -101,7 +101,7 @@ module vg_pwr_glb_regs #(
   assign len_bad_w = (rb_addr == VG_GLB_MAX_FRAME_LEN || rb_addr == VG_GLB_JABBER_LEN)
                      && (rb_wdata[13:0] < VG_MAC_MIN_FRAME[13:0] || rb_wdata[31:14] != 18'd0);
   assign wr_ok_w   = wr_w && known_w && !(lockable_w && lock_q) && !len_bad_w;
-  assign clr_w     = (wr_ok_w && rb_addr == VG_GLB_IRQ_CAUSE) ? rb_wdata[22:0] : 23'd0;
+  assign clr_w     = (wr_ok_w && rb_addr == VG_GLB_IRQ_CAUSE) ? rb_wdata[24:0] : 25'd0;
 
   assign pwr_tx_en      = mac_ctrl_q[VG_MACCTL_TX_EN];
   assign pwr_rx_en      = mac_ctrl_q[VG_MACCTL_RX_EN];
@@ -132,10 +132,10 @@ module vg_pwr_glb_regs #(
         lockable_w = 1'b1;
       end
       VG_GLB_CFG_LOCK:      rdata_w = {31'd0, lock_q};
-      VG_GLB_IRQ_CAUSE:     rdata_w = {9'd0, cause_q};
-      VG_GLB_IRQ_MASK:      rdata_w = {9'd0, mask_q};
+      VG_GLB_IRQ_CAUSE:     rdata_w = {7'd0, cause_q};
+      VG_GLB_IRQ_MASK:      rdata_w = {7'd0, mask_q};
       VG_GLB_LINK_STATUS:   rdata_w = {27'd0, link_w};
-      VG_GLB_IRQ_PENDING:   rdata_w = {9'd0, cause_q & mask_q};
+      VG_GLB_IRQ_PENDING:   rdata_w = {7'd0, cause_q & mask_q};
       VG_GLB_SCRATCH:       rdata_w = scratch_q;
       VG_GLB_PWR_CG_EN:     rdata_w = {23'd0, cg_en_q};
       VG_GLB_PWR_CG_HOLD:   rdata_w = {24'd0, cg_hold_q};
@@ -169,7 +169,7 @@ module vg_pwr_glb_regs #(
       max_len_q    <= VG_MAC_MAX_LEN_DEF[13:0];
       jabber_len_q <= VG_MAC_JABBER_DEF[13:0];
       lock_q       <= 1'b0;
-      mask_q       <= 23'd0;
+      mask_q       <= 25'd0;
       scratch_q    <= 32'd0;
       cg_en_q      <= 9'd0;
       cg_hold_q    <= VG_PWR_CG_HOLD_DEF[7:0];
@@ -184,7 +184,7 @@ module vg_pwr_glb_regs #(
         VG_GLB_MAX_FRAME_LEN: max_len_q    <= rb_wdata[13:0];
         VG_GLB_JABBER_LEN:    jabber_len_q <= rb_wdata[13:0];
         VG_GLB_CFG_LOCK:      lock_q       <= lock_q | rb_wdata[0];
-        VG_GLB_IRQ_MASK:      mask_q       <= rb_wdata[22:0];
+        VG_GLB_IRQ_MASK:      mask_q       <= rb_wdata[24:0];
         VG_GLB_SCRATCH:       scratch_q    <= rb_wdata;
         VG_GLB_PWR_CG_EN:     cg_en_q      <= rb_wdata[8:0];
         VG_GLB_PWR_CG_HOLD:   cg_hold_q    <= rb_wdata[7:0];
@@ -205,7 +205,7 @@ module vg_pwr_glb_regs #(
   // interrupt causes and the level towards the host
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cause_q     <= 23'd0;
+      cause_q     <= 25'd0;
       link_prev_q <= 4'd0;
       irq_core    <= 1'b0;
     end else begin

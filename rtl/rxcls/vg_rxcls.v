@@ -7,7 +7,7 @@
 // FIFOs, flow-control levels, statistics records and the rxcls register window. This module
 // checks the parameters and runs the SRAM arbitration (one command of a context, served round
 // robin, else an egress read); vg_rxcls_buf holds the RAM with registered inputs and output.
-// Latency: RX MAC word to its context 4 cycles; arbitration to registered RAM output 3 cycles;
+// Latency: RX MAC word to its context 10 cycles (six of them for the psfp decisions); arbitration to registered RAM output 3 cycles;
 // see the unit page for the frame latencies.
 // Handshakes: rxm_* has no back-pressure; m_axis_rx_* is AXI4-Stream; register bus answers in
 // two cycles. Power: clk_core is the RXCLS_CORE gated clock, clk_host the RXCLS_HOST gated
@@ -41,6 +41,13 @@ module vg_rxcls #(
   input  wire [           15:0] rxm_status,
   input  wire [           13:0] rxm_len,
   input  wire [           79:0] rxm_ts,
+  // psfp results per context (clk_core, registered in psfp; unit page psfp, "Classifier
+  // interface")
+  input  wire [            1:0] psf_hdr_drop,
+  input  wire [            1:0] psf_hdr_ipv_valid,
+  input  wire [            5:0] psf_hdr_ipv,
+  input  wire [            1:0] psf_eof_drop,
+  input  wire [            1:0] psf_eof_yellow,
   // Host RX AXI4-Stream master (clk_host)
   output wire                   m_axis_rx_tvalid,
   input  wire                   m_axis_rx_tready,
@@ -142,6 +149,7 @@ module vg_rxcls #(
   wire             egr_core_idle;
   wire [      1:0] ev_disc;
   wire [      1:0] ev_ctl;
+  wire [      1:0] ev_psf;
   wire [      5:0] ev_cls;
   wire [     27:0] ev_len;
 
@@ -211,42 +219,53 @@ module vg_rxcls #(
   wire [ 5:0] res_class;
   wire [ 1:0] res_vlan;
   wire [ 1:0] res_ctl;
+  wire [ 1:0] res_psf_drop;
+  wire        dl_psf_drop;
+  wire        dl_psf_yellow;
 
   vg_rxcls_cls #(
     .NUM_CLASSES(NUM_CLASSES)
   ) u_cls (
-    .clk          (clk_core),
-    .rst_n        (dp_rst_core_n),
-    .rxm_valid    (rxm_valid),
-    .rxm_data     (rxm_data),
-    .rxm_nbytes   (rxm_nbytes),
-    .rxm_sof      (rxm_sof),
-    .rxm_eof      (rxm_eof),
-    .rxm_pmac     (rxm_pmac),
-    .rxm_status   (rxm_status),
-    .rxm_ts       (rxm_ts),
-    .cfg_promisc  (cfg_promisc),
-    .cfg_bcast_en (cfg_bcast_en),
-    .cfg_mcast_all(cfg_mcast_all),
-    .cfg_def_class(cfg_def_class),
-    .cfg_pcp_map  (cfg_pcp_map),
-    .cfg_uc_da    (cfg_uc_da),
-    .cfg_uc_valid (cfg_uc_valid),
-    .cfg_mc_hash  (cfg_mc_hash),
-    .dl_valid     (dl_valid),
-    .dl_pmac      (dl_pmac),
-    .dl_sof       (dl_sof),
-    .dl_eof       (dl_eof),
-    .dl_data      (dl_data),
-    .dl_nbytes    (dl_nbytes),
-    .dl_status    (dl_status),
-    .dl_ts        (dl_ts),
-    .res_accept   (res_accept),
-    .res_match    (res_match),
-    .res_class    (res_class),
-    .res_vlan     (res_vlan),
-    .res_ctl      (res_ctl),
-    .busy         (cls_busy)
+    .clk              (clk_core),
+    .rst_n            (dp_rst_core_n),
+    .rxm_valid        (rxm_valid),
+    .rxm_data         (rxm_data),
+    .rxm_nbytes       (rxm_nbytes),
+    .rxm_sof          (rxm_sof),
+    .rxm_eof          (rxm_eof),
+    .rxm_pmac         (rxm_pmac),
+    .rxm_status       (rxm_status),
+    .rxm_ts           (rxm_ts),
+    .cfg_promisc      (cfg_promisc),
+    .cfg_bcast_en     (cfg_bcast_en),
+    .cfg_mcast_all    (cfg_mcast_all),
+    .cfg_def_class    (cfg_def_class),
+    .cfg_pcp_map      (cfg_pcp_map),
+    .cfg_uc_da        (cfg_uc_da),
+    .cfg_uc_valid     (cfg_uc_valid),
+    .cfg_mc_hash      (cfg_mc_hash),
+    .psf_hdr_drop     (psf_hdr_drop),
+    .psf_hdr_ipv_valid(psf_hdr_ipv_valid),
+    .psf_hdr_ipv      (psf_hdr_ipv),
+    .psf_eof_drop     (psf_eof_drop),
+    .psf_eof_yellow   (psf_eof_yellow),
+    .dl_valid         (dl_valid),
+    .dl_pmac          (dl_pmac),
+    .dl_sof           (dl_sof),
+    .dl_eof           (dl_eof),
+    .dl_data          (dl_data),
+    .dl_nbytes        (dl_nbytes),
+    .dl_status        (dl_status),
+    .dl_ts            (dl_ts),
+    .res_accept       (res_accept),
+    .res_match        (res_match),
+    .res_class        (res_class),
+    .res_vlan         (res_vlan),
+    .res_ctl          (res_ctl),
+    .res_psf_drop     (res_psf_drop),
+    .dl_psf_drop      (dl_psf_drop),
+    .dl_psf_yellow    (dl_psf_yellow),
+    .busy             (cls_busy)
   );
 
   // -----------------------------------------------------------------------------------------
@@ -263,7 +282,7 @@ module vg_rxcls #(
   wire [          3:0] cmd_type;
   wire [2*LINE_AW-1:0] cmd_addr;
   wire [ 2*LINE_W-1:0] cmd_data;
-  wire [        191:0] cmd_hdr;
+  wire [        193:0] cmd_hdr;
   wire [         27:0] cmd_len;
   wire [          5:0] cmd_cls;
   wire [    2*PAW-1:0] cmd_first;
@@ -284,47 +303,51 @@ module vg_rxcls #(
         .PAW      (PAW),
         .CMD_DEPTH(CMD_DEPTH)
       ) u_wctx (
-        .clk         (clk_core),
-        .rst_n       (dp_rst_core_n),
-        .in_valid    (dl_valid && (dl_pmac == x)),
-        .in_data     (dl_data),
-        .in_nbytes   (dl_nbytes),
-        .in_sof      (dl_sof),
-        .in_eof      (dl_eof),
-        .in_status   (dl_status),
-        .in_ts       (dl_ts),
-        .res_accept  (res_accept[x]),
-        .res_match   (res_match[x*2+:2]),
-        .res_class   (res_class[x*3+:3]),
-        .res_vlan    (res_vlan[x]),
-        .res_ctl     (res_ctl[x]),
-        .cfg_fwd_bad (cfg_fwd_bad),
-        .cfg_fwd_ctl (cfg_fwd_ctl),
-        .take_cls    (take_cls[x*3+:3]),
-        .pg_ok       (pg_ok[x]),
-        .spare_pg    (spare_pg[x*PAW+:PAW]),
-        .take        (take[x]),
-        .take_chain  (take_chain[x]),
-        .chain_prev  (chain_prev[x*PAW+:PAW]),
-        .cmd_valid   (cmd_valid[x]),
-        .cmd_type    (cmd_type[x*2+:2]),
-        .cmd_addr    (cmd_addr[x*LINE_AW+:LINE_AW]),
-        .cmd_data    (cmd_data[x*LINE_W+:LINE_W]),
-        .cmd_hdr     (cmd_hdr[x*96+:96]),
-        .cmd_len     (cmd_len[x*14+:14]),
-        .cmd_cls     (cmd_cls[x*3+:3]),
-        .cmd_first   (cmd_first[x*PAW+:PAW]),
-        .cmd_last    (cmd_last[x*PAW+:PAW]),
-        .cmd_npg     (cmd_npg[x*FW+:FW]),
-        .cmd_pop     (cmd_pop[x]),
-        .ev_filtered (ev_filtered[x]),
-        .ev_tail_drop(ev_tail[x]),
-        .ev_bad      (ev_bad[x]),
-        .ev_disc     (ev_disc[x]),
-        .ev_ctl      (ev_ctl[x]),
-        .ev_cls      (ev_cls[x*3+:3]),
-        .ev_len      (ev_len[x*14+:14]),
-        .busy        (ctx_busy[x])
+        .clk          (clk_core),
+        .rst_n        (dp_rst_core_n),
+        .in_valid     (dl_valid && (dl_pmac == x)),
+        .in_data      (dl_data),
+        .in_nbytes    (dl_nbytes),
+        .in_sof       (dl_sof),
+        .in_eof       (dl_eof),
+        .in_status    (dl_status),
+        .in_ts        (dl_ts),
+        .in_psf_drop  (dl_psf_drop),
+        .in_psf_yellow(dl_psf_yellow),
+        .res_accept   (res_accept[x]),
+        .res_match    (res_match[x*2+:2]),
+        .res_class    (res_class[x*3+:3]),
+        .res_vlan     (res_vlan[x]),
+        .res_ctl      (res_ctl[x]),
+        .res_psf_drop (res_psf_drop[x]),
+        .cfg_fwd_bad  (cfg_fwd_bad),
+        .cfg_fwd_ctl  (cfg_fwd_ctl),
+        .take_cls     (take_cls[x*3+:3]),
+        .pg_ok        (pg_ok[x]),
+        .spare_pg     (spare_pg[x*PAW+:PAW]),
+        .take         (take[x]),
+        .take_chain   (take_chain[x]),
+        .chain_prev   (chain_prev[x*PAW+:PAW]),
+        .cmd_valid    (cmd_valid[x]),
+        .cmd_type     (cmd_type[x*2+:2]),
+        .cmd_addr     (cmd_addr[x*LINE_AW+:LINE_AW]),
+        .cmd_data     (cmd_data[x*LINE_W+:LINE_W]),
+        .cmd_hdr      (cmd_hdr[x*97+:97]),
+        .cmd_len      (cmd_len[x*14+:14]),
+        .cmd_cls      (cmd_cls[x*3+:3]),
+        .cmd_first    (cmd_first[x*PAW+:PAW]),
+        .cmd_last     (cmd_last[x*PAW+:PAW]),
+        .cmd_npg      (cmd_npg[x*FW+:FW]),
+        .cmd_pop      (cmd_pop[x]),
+        .ev_filtered  (ev_filtered[x]),
+        .ev_tail_drop (ev_tail[x]),
+        .ev_bad       (ev_bad[x]),
+        .ev_disc      (ev_disc[x]),
+        .ev_ctl       (ev_ctl[x]),
+        .ev_psf       (ev_psf[x]),
+        .ev_cls       (ev_cls[x*3+:3]),
+        .ev_len       (ev_len[x*14+:14]),
+        .busy         (ctx_busy[x])
       );
 
       assign fill_sel[x]  = fill[take_cls[x*3+:3]*FW+:FW];
@@ -365,7 +388,7 @@ module vg_rxcls #(
   assign g_link   = g_write && (g_type == VG_RXC_CMD_EOF) && g_eof_ph;
   assign g_first  = cmd_first[gnt_ctx*PAW+:PAW];
   assign g_addr   = g_link ? {g_first, HDR_LINE} : cmd_addr[gnt_ctx*LINE_AW+:LINE_AW];
-  assign g_data   = g_link ? {{(LINE_W - VG_RXC_HDR_W) {1'b0}}, cmd_hdr[gnt_ctx*96+:96]} :
+  assign g_data   = g_link ? {{(LINE_W - VG_RXC_HDR_W - 1) {1'b0}}, cmd_hdr[gnt_ctx*97+:97]} :
                     cmd_data[gnt_ctx*LINE_W+:LINE_W];
   assign cmd_pop  = {2{gnt_any && (g_ret || (g_type == VG_RXC_CMD_LINE) || g_link)}} &
                     {gnt_ctx, !gnt_ctx};
@@ -487,6 +510,7 @@ module vg_rxcls #(
     .ev_bad     (ev_bad),
     .ev_disc    (ev_disc),
     .ev_ctl     (ev_ctl),
+    .ev_psf     (ev_psf),
     .ev_cls     (ev_cls),
     .ev_len     (ev_len),
     .link_valid (g_link),

@@ -5,10 +5,13 @@
 // and 3..5 (s0), their combination into the multicast hash bin (s1), the hash bit lookup and
 // the accept decision (s2). Word 1: Ethertype 0x8100 / 0x88A8 and PCP, Ethertype 0x8808 (MAC
 // control) (s0), PCP map or default class, clamped to NUM_CLASSES - 1 (s1), carried through
-// s2. Results land in per-context result registers at the end of s2.
-// Latency: a word on rxm_* in cycle t is on the dl_* outputs in cycle t + 4 (s0 and three
-// delay registers); its filter result (word 0) or class (word 1) is in the result registers
-// from cycle t + 4 on, until the same context's next frame overwrites them.
+// s2. Results land in per-context result registers at the end of s2. VG_RXC_PSFP_STAGES
+// registers ahead of s0 give psfp its decision time: in s2 of word 1 the class takes the
+// psfp IPV (through the PCP map) and the start discard is latched with it; an eof word takes
+// the psfp end result of its context when it enters d3.
+// Latency: a word on rxm_* in cycle t is on the dl_* outputs in cycle t + 10 (six registers,
+// s0 and three delay registers); its filter result (word 0) or class (word 1) is in the result
+// registers from cycle t + 10 on, until the same context's next frame overwrites them.
 // Handshakes: none; one word per cycle, no back-pressure.
 module vg_rxcls_cls #(
   parameter NUM_CLASSES = 8
@@ -34,6 +37,12 @@ module vg_rxcls_cls #(
   input  wire [767:0] cfg_uc_da,
   input  wire [ 15:0] cfg_uc_valid,
   input  wire [255:0] cfg_mc_hash,
+  // psfp results per context (start: read in s2 of word 1, end: when the eof enters d3)
+  input  wire [  1:0] psf_hdr_drop,
+  input  wire [  1:0] psf_hdr_ipv_valid,
+  input  wire [  5:0] psf_hdr_ipv,
+  input  wire [  1:0] psf_eof_drop,
+  input  wire [  1:0] psf_eof_yellow,
   // Delayed word stream to the write contexts
   output wire         dl_valid,
   output wire         dl_pmac,
@@ -43,12 +52,15 @@ module vg_rxcls_cls #(
   output wire [  3:0] dl_nbytes,
   output wire [ 15:0] dl_status,
   output wire [ 79:0] dl_ts,
+  output wire         dl_psf_drop,
+  output wire         dl_psf_yellow,
   // Result registers, one per context (index 0 express, 1 preemptable)
   output wire [  1:0] res_accept,
   output wire [  3:0] res_match,
   output wire [  5:0] res_class,
   output wire [  1:0] res_vlan,
   output wire [  1:0] res_ctl,
+  output wire [  1:0] res_psf_drop,
   // a word is in the stages (idle flag)
   output wire         busy
 );
@@ -93,6 +105,42 @@ module vg_rxcls_cls #(
   endfunction
 
   // -----------------------------------------------------------------------------------------
+  // psfp stages ahead of s0: the RX MAC word stream delayed by VG_RXC_PSFP_STAGES cycles
+  // -----------------------------------------------------------------------------------------
+  localparam integer PS = VG_RXC_PSFP_STAGES;
+  reg     [PS-1:0] pv_q;
+  reg     [DW-1:0] pword_q [0:PS-1];
+  wire             x_valid;
+  wire    [DW-1:0] x_word;
+  wire             x_sof;
+  wire             x_pmac;
+  integer          p;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pv_q <= {PS{1'b0}};
+    end else begin
+      pv_q <= {pv_q[PS-2:0], rxm_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rxm_valid) begin
+      pword_q[0] <= {rxm_ts, rxm_status, rxm_pmac, rxm_eof, rxm_sof, rxm_nbytes, rxm_data};
+    end
+    for (p = 1; p < PS; p = p + 1) begin
+      if (pv_q[p-1]) begin
+        pword_q[p] <= pword_q[p-1];
+      end
+    end
+  end
+
+  assign x_valid = pv_q[PS-1];
+  assign x_word  = pword_q[PS-1];
+  assign x_sof   = x_word[68];
+  assign x_pmac  = x_word[70];
+
+  // -----------------------------------------------------------------------------------------
   // Per-context word index and s0 input register
   // -----------------------------------------------------------------------------------------
   reg  [   1:0] widx_q    [0:1];
@@ -105,15 +153,13 @@ module vg_rxcls_cls #(
   wire          w0_in;
   wire          w1_in;
   reg  [DW-1:0] word_s0;
-  wire [DW-1:0] word_in;
 
-  assign widx_cur   = rxm_sof ? IDX_W0 : widx_q[rxm_pmac];
+  assign widx_cur   = x_sof ? IDX_W0 : widx_q[x_pmac];
   assign widx_next  = (widx_cur == IDX_LATER) ? IDX_LATER : widx_cur + 2'd1;
-  assign widx_en[0] = rxm_valid && !rxm_pmac;
-  assign widx_en[1] = rxm_valid && rxm_pmac;
-  assign w0_in      = rxm_valid && (widx_cur == IDX_W0);
-  assign w1_in      = rxm_valid && (widx_cur == IDX_W1);
-  assign word_in    = {rxm_ts, rxm_status, rxm_pmac, rxm_eof, rxm_sof, rxm_nbytes, rxm_data};
+  assign widx_en[0] = x_valid && !x_pmac;
+  assign widx_en[1] = x_valid && x_pmac;
+  assign w0_in      = x_valid && (widx_cur == IDX_W0);
+  assign w1_in      = x_valid && (widx_cur == IDX_W1);
 
   genvar x;
   generate
@@ -134,15 +180,15 @@ module vg_rxcls_cls #(
       w0_s0    <= 1'b0;
       w1_s0    <= 1'b0;
     end else begin
-      valid_s0 <= rxm_valid;
+      valid_s0 <= x_valid;
       w0_s0    <= w0_in;
       w1_s0    <= w1_in;
     end
   end
 
   always @(posedge clk) begin
-    if (rxm_valid) begin
-      word_s0 <= word_in;
+    if (x_valid) begin
+      word_s0 <= x_word;
     end
   end
 
@@ -313,12 +359,30 @@ module vg_rxcls_cls #(
     end
   end
 
+  // psfp IPV class override: the IPV through the PCP map, clamped, for the context in s2.
+  wire [2:0] ipv_s2;
+  wire [2:0] ipv_raw_s2;
+  wire [2:0] ipv_cls_s2;
+  wire [2:0] class_fin_s2;
+
+  assign ipv_s2       = psf_hdr_ipv[ctx_s2*3+:3];
+  assign ipv_raw_s2   = cfg_pcp_map[ipv_s2*3+:3];
+  generate
+    if (NUM_CLASSES < 8) begin : g_ipv_clamp
+      assign ipv_cls_s2 = (ipv_raw_s2 > CLASS_MAX) ? CLASS_MAX : ipv_raw_s2;
+    end else begin : g_ipv_no_clamp
+      assign ipv_cls_s2 = ipv_raw_s2;
+    end
+  endgenerate
+  assign class_fin_s2 = psf_hdr_ipv_valid[ctx_s2] ? ipv_cls_s2 : class_s2;
+
   // Result registers per context: word 0 writes the filter result, word 1 the class.
   reg [1:0] res_accept_q;
   reg [3:0] res_match_q;
   reg [5:0] res_class_q;
   reg [1:0] res_vlan_q;
   reg [1:0] res_ctl_q;
+  reg [1:0] res_psf_q;
 
   generate
     for (x = 0; x < 2; x = x + 1) begin : g_res
@@ -343,10 +407,12 @@ module vg_rxcls_cls #(
           res_class_q[x*3+:3] <= 3'd0;
           res_vlan_q[x]       <= 1'b0;
           res_ctl_q[x]        <= 1'b0;
+          res_psf_q[x]        <= 1'b0;
         end else if (res_w1_en) begin
-          res_class_q[x*3+:3] <= class_s2;
+          res_class_q[x*3+:3] <= class_fin_s2;
           res_vlan_q[x]       <= tagged_s2;
           res_ctl_q[x]        <= ctl_s2;
+          res_psf_q[x]        <= psf_hdr_drop[ctx_s2];
         end
       end
     end
@@ -357,6 +423,7 @@ module vg_rxcls_cls #(
   assign res_class  = res_class_q;
   assign res_vlan   = res_vlan_q;
   assign res_ctl    = res_ctl_q;
+  assign res_psf_drop = res_psf_q;
 
   // -----------------------------------------------------------------------------------------
   // Delay line: three registers after s0
@@ -387,6 +454,25 @@ module vg_rxcls_cls #(
     end
   end
 
+  // psfp end result of the eof word's context, taken as the word enters the last register.
+  localparam integer DLAST = VG_RXC_DELAY_STAGES - 1;
+  reg  dpsf_drop_q;
+  reg  dpsf_yel_q;
+  wire d2_eof;
+  wire d2_pmac;
+
+  assign d2_eof  = dword_q[DLAST-1][69];
+  assign d2_pmac = dword_q[DLAST-1][70];
+
+  always @(posedge clk) begin
+    if (dvalid_q[DLAST-1]) begin
+      dpsf_drop_q <= d2_eof && psf_eof_drop[d2_pmac];
+      dpsf_yel_q  <= d2_eof && psf_eof_yellow[d2_pmac];
+    end
+  end
+
+  assign dl_psf_drop   = dpsf_drop_q;
+  assign dl_psf_yellow = dpsf_yel_q;
   assign dl_valid  = dvalid_q[VG_RXC_DELAY_STAGES-1];
   assign dl_data   = dword_q[VG_RXC_DELAY_STAGES-1][63:0];
   assign dl_nbytes = dword_q[VG_RXC_DELAY_STAGES-1][67:64];
@@ -395,6 +481,6 @@ module vg_rxcls_cls #(
   assign dl_pmac   = dword_q[VG_RXC_DELAY_STAGES-1][70];
   assign dl_status = dword_q[VG_RXC_DELAY_STAGES-1][86:71];
   assign dl_ts     = dword_q[VG_RXC_DELAY_STAGES-1][166:87];
-  assign busy      = valid_s0 || (|dvalid_q);
+  assign busy      = (|pv_q) || valid_s0 || (|dvalid_q);
 
 endmodule

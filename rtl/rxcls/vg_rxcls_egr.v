@@ -387,12 +387,34 @@ module vg_rxcls_egr #(
   assign beat_last = lf_lastl && beat_end;
   assign keep_m1   = lf_lastb[HBW-1:0];
 
+  // DEI mark of a yellow frame (psfp): the header line's mark bit sets the TCI's DEI bit in
+  // the frame's first data line on its way to the beats.
+  reg               dei_mark_q;
+  reg               first_dl_q;
+  wire [LINE_W-1:0] line_m;
+  wire [LINE_W-1:0] dei_one;
+
+  assign dei_one = {{(LINE_W - 1) {1'b0}}, 1'b1} << VG_RXC_DEI_BIT;
+  assign line_m  = (dei_mark_q && first_dl_q) ? (lf_line | dei_one) : lf_line;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      dei_mark_q <= 1'b0;
+      first_dl_q <= 1'b0;
+    end else if (if_push) begin
+      dei_mark_q <= lf_line[VG_RXC_HDR_DEI];
+      first_dl_q <= 1'b1;
+    end else if (bf_push && beat_end) begin
+      first_dl_q <= 1'b0;
+    end
+  end
+
   always @* begin : p_beat_mux
     integer b;
-    beat_data = lf_line[HOST_DW-1:0];
+    beat_data = line_m[HOST_DW-1:0];
     for (b = 1; b < BPL; b = b + 1) begin
       if (bi_q == b[BIW-1:0]) begin
-        beat_data = lf_line[b*HOST_DW+:HOST_DW];
+        beat_data = line_m[b*HOST_DW+:HOST_DW];
       end
     end
   end

@@ -29,6 +29,7 @@ module vg_rxcls_ev #(
   input  wire [                    1:0] ev_bad,
   input  wire [                    1:0] ev_disc,
   input  wire [                    1:0] ev_ctl,
+  input  wire [                    1:0] ev_psf,
   input  wire [                    5:0] ev_cls,
   input  wire [                   27:0] ev_len,
   // Queue link
@@ -104,7 +105,7 @@ module vg_rxcls_ev #(
   // -----------------------------------------------------------------------------------------
   // Statistics records
   // -----------------------------------------------------------------------------------------
-  wire [ 1:0] ctx_any = ev_filtered | ev_tail | ev_bad | ev_disc | ev_ctl;
+  wire [ 1:0] ctx_any = ev_filtered | ev_tail | ev_bad | ev_disc | ev_ctl | ev_psf;
   wire        ctx_rec = |ctx_any;
   wire        ctx_sel = ctx_any[1];
   reg  [15:0] ctx_flags;
@@ -115,6 +116,7 @@ module vg_rxcls_ev #(
     ctx_flags[VG_STC_TAIL_DROP]  = |ev_tail;
     ctx_flags[VG_STC_BAD_DROP]   = |ev_bad;
     ctx_flags[VG_STC_DISCARD]    = |ev_disc;
+    ctx_flags[VG_STC_PSFP_DROP]  = |ev_psf;
   end
 
   wire          lf_full;

@@ -8,7 +8,9 @@
 // A page take needs pg_ok (spare page valid and class below its limit, computed outside);
 // without it the whole frame is tail-dropped and its pages are returned. A frame rejected by
 // the address filter takes no page, nor does a MAC control frame (dropped at its first line
-// unless cfg_fwd_ctl). A runt, or a bad frame without FWD_BAD, is dropped at eof; an eof with
+// unless cfg_fwd_ctl), nor a frame discarded by psfp at its start (res_psf_drop, dropped at
+// its first line); psfp's end discard drops a frame at eof, and a yellow frame's header line
+// carries the DEI mark. A runt, or a bad frame without FWD_BAD, is dropped at eof; an eof with
 // FRAG_ERR (reassembly discarded by the RX MAC) always, as a discard; on the preemptable context
 // (PMAC = 1) a sof that ends an open frame is a discard too (the RX MAC's other marker).
 // Latency: a command is pushed in the cycle of the word that completes its line and is at the
@@ -34,12 +36,15 @@ module vg_rxcls_wctx #(
   input  wire               in_eof,
   input  wire [       15:0] in_status,
   input  wire [       79:0] in_ts,
+  input  wire               in_psf_drop,
+  input  wire               in_psf_yellow,
   // Classification results of this context
   input  wire               res_accept,
   input  wire [        1:0] res_match,
   input  wire [        2:0] res_class,
   input  wire               res_vlan,
   input  wire               res_ctl,
+  input  wire               res_psf_drop,
   // Configuration
   input  wire               cfg_fwd_bad,
   input  wire               cfg_fwd_ctl,
@@ -55,7 +60,7 @@ module vg_rxcls_wctx #(
   output wire [        1:0] cmd_type,
   output wire [LINE_AW-1:0] cmd_addr,
   output wire [ LINE_W-1:0] cmd_data,
-  output wire [       95:0] cmd_hdr,
+  output wire [       96:0] cmd_hdr,
   output wire [       13:0] cmd_len,
   output wire [        2:0] cmd_cls,
   output wire [    PAW-1:0] cmd_first,
@@ -68,6 +73,7 @@ module vg_rxcls_wctx #(
   output wire               ev_bad,
   output wire               ev_disc,
   output wire               ev_ctl,
+  output wire               ev_psf,
   output wire [        2:0] ev_cls,
   output wire [       13:0] ev_len,
   // a frame is open or a command waits (idle flag)
@@ -86,7 +92,7 @@ module vg_rxcls_wctx #(
   localparam integer LIP_W = VG_RXC_PAGE_LINES_W;
   localparam integer HDR_LINE = VG_RXC_HDR_LINE;
   localparam [LIP_W-1:0] LIP_FIRST_DATA = HDR_LINE[LIP_W-1:0] + 1'b1;
-  localparam integer CMD_FW = 2 + LINE_AW + LINE_W + 96 + 14 + 3 + PAW + PAW + PAW + 1;
+  localparam integer CMD_FW = 2 + LINE_AW + LINE_W + 97 + 14 + 3 + PAW + PAW + PAW + 1;
 
   // Parameter checks: an unmet check instantiates a module that does not exist.
   generate
@@ -141,6 +147,9 @@ module vg_rxcls_wctx #(
   wire              bad_w;
   wire              frag_w;
   wire              ctl_w;
+  wire              psf_w;
+  wire              psfe_w;
+  wire              drop_w;
   wire              need_pg;
   wire              tail_w;
   wire [   PAW-1:0] line_pg;
@@ -190,11 +199,15 @@ module vg_rxcls_wctx #(
   assign frag_w       = in_eof && in_status[VG_RXS_FRAG_ERR];
   assign bad_w        = in_eof && (in_status[VG_RXS_RUNT] || frag_w ||
                                    (|(in_status & VG_RXS_BAD_MASK) && !cfg_fwd_bad));
-  // A MAC control frame is dropped at its first line (word 1 has reached the context).
+  // A MAC control frame is dropped at its first line (word 1 has reached the context), and so
+  // is a frame that psfp discards at its start; psfp's end discard drops at eof.
   assign ctl_w        = first_line_w && res_ctl && !cfg_fwd_ctl;
+  assign psf_w        = first_line_w && res_psf_drop;
+  assign psfe_w       = in_eof && in_psf_drop;
+  assign drop_w       = bad_w || ctl_w || psf_w || psfe_w;
   assign need_pg      = first_line_w || (lip_w == {LIP_W{1'b0}});
   // A one-word frame that starts while an open frame is ended is dropped with it.
-  assign take_req     = line_done && !bad_w && !ctl_w && need_pg && !abort_old;
+  assign take_req     = line_done && !drop_w && need_pg && !abort_old;
   assign take_cls     = cls_w;
   assign take         = take_req && pg_ok;
   assign take_chain   = take && !first_line_w;
@@ -227,7 +240,7 @@ module vg_rxcls_wctx #(
       push_type = VG_RXC_CMD_RET;
       push_npg = npg_q;
       push_cls = cls_q;
-    end else if (line_done && (bad_w || tail_w || ctl_w)) begin
+    end else if (line_done && (drop_w || tail_w)) begin
       push      = npg_w != {(PAW + 1) {1'b0}};
       push_type = VG_RXC_CMD_RET;
     end else if (line_done) begin
@@ -242,6 +255,7 @@ module vg_rxcls_wctx #(
     line_pg,
     lip_w,
     line_full,
+    in_psf_yellow && vlan_w,
     in_ts,
     status_w,
     octets_w,
@@ -281,13 +295,16 @@ module vg_rxcls_wctx #(
   // Events
   // -----------------------------------------------------------------------------------------
   assign ev_filtered  = st_new && !res_accept;
-  // Each dropped frame counts once: filtered, MAC control, tail drop, discard, bad.
-  assign ev_tail_drop = line_done && !bad_w && tail_w && !abort_old;
-  assign ev_ctl       = line_done && ctl_w && !abort_old;
+  // Each dropped frame counts once: filtered, psfp start, MAC control, tail drop, discard,
+  // bad, psfp end (no eof with discard or bad has a psfp end discard: psfp decides only frames
+  // with a good status).
+  assign ev_tail_drop = line_done && !drop_w && tail_w && !abort_old;
+  assign ev_psf       = line_done && !abort_old && (psf_w || (psfe_w && !ctl_w && !bad_w));
+  assign ev_ctl       = line_done && ctl_w && !psf_w && !abort_old;
   assign ev_disc      = (abort_old && (PMAC == 1)) ||
-                        (line_done && bad_w && frag_w && !ctl_w && !abort_old);
+                        (line_done && bad_w && frag_w && !ctl_w && !psf_w && !abort_old);
   assign ev_bad       = (abort_old && (PMAC == 0)) ||
-                        (line_done && bad_w && !frag_w && !ctl_w && !abort_old);
+                        (line_done && bad_w && !frag_w && !ctl_w && !psf_w && !abort_old);
   assign ev_cls       = abort_old ? cls_q : cls_w;
   assign ev_len       = abort_old ? octets_q : octets_w;
 
@@ -295,7 +312,7 @@ module vg_rxcls_wctx #(
   // Next state of the frame registers
   // -----------------------------------------------------------------------------------------
   // A line that is kept: written, its page taken if it starts one.
-  assign keep_line    = line_done && !bad_w && !tail_w && !ctl_w && !abort_old;
+  assign keep_line    = line_done && !drop_w && !tail_w && !abort_old;
   assign page_en      = keep_line && need_pg;
   assign first_pg_en  = page_en && first_line_w;
   assign in_frame_d   = !in_eof;

@@ -8,14 +8,19 @@
 // Power: nine gated clocks, each from one vg_clk_gate here with its enable from pwr; the PCS,
 // rate adapter, time-stamp unit and pwr run on the free-running clocks (doc/uarch/pwr.rst).
 module vg_tsn_mac #(
-  parameter integer HOST_DW      = 128,    // host TDATA width: 64 or 128
-  parameter integer NUM_CLASSES  = 8,      // traffic classes: 2..8
-  parameter integer TX_BUF_BYTES = 65536,  // TX packet buffer: 4096 or 65536
-  parameter integer RX_BUF_BYTES = 65536,  // RX packet buffer: 4096 or 65536
-  parameter integer GCL_ENTRIES  = 256,    // gate control list entries: 8..256, power of two
-  parameter integer NUM_CBS      = 4,      // credit-based shapers: 1..4
-  parameter integer HAS_25G      = 1,      // 25G capable
-  parameter integer HAS_FEC      = 1       // BASE-R FEC (IEEE 802.3 Clause 74) built
+  parameter integer HOST_DW          = 128,    // host TDATA width: 64 or 128
+  parameter integer NUM_CLASSES      = 8,      // traffic classes: 2..8
+  parameter integer TX_BUF_BYTES     = 65536,  // TX packet buffer: 4096 or 65536
+  parameter integer RX_BUF_BYTES     = 65536,  // RX packet buffer: 4096 or 65536
+  parameter integer GCL_ENTRIES      = 256,    // gate control list entries: 8..256, power of two
+  parameter integer NUM_CBS          = 4,      // credit-based shapers: 1..4
+  parameter integer HAS_25G          = 1,      // 25G capable
+  parameter integer HAS_FEC          = 1,      // BASE-R FEC (IEEE 802.3 Clause 74) built
+  parameter integer PSFP_SID_ENTRIES = 32,     // stream identification entries: 1..32
+  parameter integer PSFP_FILTERS     = 32,     // stream filters: 1..32
+  parameter integer PSFP_GATES       = 8,      // stream gates: 1..8
+  parameter integer PSFP_GCL_ENTRIES = 16,     // entries of each stream gate's list
+  parameter integer PSFP_METERS      = 16      // flow meters: 1..16
 ) (
   // clocks and resets
   input  wire                 clk_host,
@@ -201,6 +206,9 @@ module vg_tsn_mac #(
   wire                rxc_rb_ack;
   wire [        31:0] rxc_rb_rdata;
   wire                rxc_rb_err;
+  wire                psf_rb_ack;
+  wire [        31:0] psf_rb_rdata;
+  wire                psf_rb_err;
   wire                rb_ack_units;
   wire [        31:0] rb_rdata_units;
   wire                rb_err_units;
@@ -216,6 +224,7 @@ module vg_tsn_mac #(
   wire                tsel_hold_req;
   wire [         1:0] txq_irq_ev;
   wire                rxc_irq_ev;
+  wire [         1:0] psf_irq_ev;
   wire                ra_irq_ev;
   // PTP time, timestamps, flow control, merge control and statistics events
   // (doc/interfaces.rst). Signals of units still to be connected are tied off at the end.
@@ -312,13 +321,13 @@ module vg_tsn_mac #(
   // Each window drives zero when it is not answering, so the answers are ORed.
   assign rb_ack_units = ptx_rb_ack | prx_rb_ack | ra_rb_ack | txq_rb_ack | tsel_rb_ack |
                         txmm_rb_ack | txfr_rb_ack | rxm_rb_ack | rxc_rb_ack | tsu_rb_ack |
-                        stats_rb_ack;
+                        stats_rb_ack | psf_rb_ack;
   assign rb_rdata_units = ptx_rb_rdata | prx_rb_rdata | ra_rb_rdata | txq_rb_rdata |
                           tsel_rb_rdata | txmm_rb_rdata | txfr_rb_rdata | rxm_rb_rdata |
-                          rxc_rb_rdata | tsu_rb_rdata | stats_rb_rdata;
+                          rxc_rb_rdata | tsu_rb_rdata | stats_rb_rdata | psf_rb_rdata;
   assign rb_err_units = ptx_rb_err | prx_rb_err | ra_rb_err | txq_rb_err | tsel_rb_err |
                         txmm_rb_err | txfr_rb_err | rxm_rb_err | rxc_rb_err | tsu_rb_err |
-                        stats_rb_err;
+                        stats_rb_err | psf_rb_err;
 
   assign irq_ev[3:0]                    = 4'd0; // link causes come from level changes
   assign irq_ev[VG_IRQ_PCS_TX_UFLOW]    = ptx_irq_ev[0];
@@ -340,6 +349,8 @@ module vg_tsn_mac #(
   assign irq_ev[VG_IRQ_WAKE]            = pwr_irq_ev[2];
   assign irq_ev[VG_IRQ_FEC_LOCK_LOSS]   = prx_irq_ev[0];
   assign irq_ev[VG_IRQ_FEC_UNCORR]      = prx_irq_ev[1];
+  assign irq_ev[VG_IRQ_PSFP_FLT_BLOCKED] = psf_irq_ev[0];
+  assign irq_ev[VG_IRQ_PSFP_GATE_CLOSED] = psf_irq_ev[1];
 
   // ---------------------------------------------------------------------------------------
   // Inter-unit signals
@@ -459,6 +470,13 @@ module vg_tsn_mac #(
   wire             txfr_idle;
   wire             rxmac_idle;
   wire             rxcls_core_idle;
+  wire             psf_idle;
+  wire             psf_wake;
+  wire [      1:0] psf_hdr_drop;  // psfp results to the classifier (per context)
+  wire [      1:0] psf_hdr_ipv_valid;
+  wire [      5:0] psf_hdr_ipv;
+  wire [      1:0] psf_eof_drop;
+  wire [      1:0] psf_eof_yellow;
   wire             rxcls_host_idle;
   wire             stats_idle;
   wire             pwr_run_txq_host;
@@ -555,7 +573,8 @@ module vg_tsn_mac #(
   assign unit_idle[VG_GATE_TXMM] = txmm_idle;
   assign unit_idle[VG_GATE_TXFR] = txfr_idle;
   assign unit_idle[VG_GATE_RXMAC] = rxmac_idle;
-  assign unit_idle[VG_GATE_RXCLS_CORE] = rxcls_core_idle;
+  // psfp runs on the RXCLS_CORE clock: both idle flags close that gate.
+  assign unit_idle[VG_GATE_RXCLS_CORE] = rxcls_core_idle && psf_idle;
   assign unit_idle[VG_GATE_RXCLS_HOST] = rxcls_host_idle;
   assign unit_idle[VG_GATE_STATS] = stats_idle;
 
@@ -573,7 +592,7 @@ module vg_tsn_mac #(
     .GCL_ENTRIES  (GCL_ENTRIES),
     .NUM_CBS      (NUM_CBS),
     .HAS_25G      (HAS_25G),
-    .BUILT_WINDOWS(16'h0fff)
+    .BUILT_WINDOWS(16'h1fff)
   ) u_pwr (
     .clk_host           (clk_host),
     .rst_host_n         (reg_rst_host_n),
@@ -614,6 +633,7 @@ module vg_tsn_mac #(
     .s_axis_tx_tvalid   (s_axis_tx_tvalid),
     .tsel_tx_wake       (tsel_tx_wake),
     .ra_rx_sof_wake     (ra_rx_sof_wake),
+    .psf_wake           (psf_wake),
     .txfr_fc_valid      (txfr_fc_valid),
     .tsel_hold_req      (tsel_hold_req),
     .txmm_cfg_hold      (txmm_cfg_hold),
@@ -1127,6 +1147,11 @@ module vg_tsn_mac #(
     .rxm_status        (rxm_status),
     .rxm_len           (rxm_len),
     .rxm_ts            (rxm_ts),
+    .psf_hdr_drop      (psf_hdr_drop),
+    .psf_hdr_ipv_valid (psf_hdr_ipv_valid),
+    .psf_hdr_ipv       (psf_hdr_ipv),
+    .psf_eof_drop      (psf_eof_drop),
+    .psf_eof_yellow    (psf_eof_yellow),
     .m_axis_rx_tvalid  (m_axis_rx_tvalid),
     .m_axis_rx_tready  (m_axis_rx_tready),
     .m_axis_rx_tdata   (m_axis_rx_tdata),
@@ -1152,6 +1177,61 @@ module vg_tsn_mac #(
   );
 
 
+
+  // ---------------------------------------------------------------------------------------
+  // Per-stream filtering and policing (beside the classifier, on its core clock)
+  // ---------------------------------------------------------------------------------------
+  wire       psf_st_valid;
+  wire [4:0] psf_st_filter;
+  wire [7:0] psf_st_flags;
+
+  vg_psfp #(
+    .SID_ENTRIES(PSFP_SID_ENTRIES),
+    .FILTERS    (PSFP_FILTERS),
+    .GATES      (PSFP_GATES),
+    .GCL_ENTRIES(PSFP_GCL_ENTRIES),
+    .METERS     (PSFP_METERS)
+  ) u_psfp (
+    .clk               (clk_rxcls_core),
+    .clk_aon           (clk_core),
+    .dp_rst_n          (dp_rst_core_n),
+    .rst_n             (reg_rst_core_n),
+    .rxm_valid         (rxm_valid),
+    .rxm_data          (rxm_data),
+    .rxm_nbytes        (rxm_nbytes),
+    .rxm_sof           (rxm_sof),
+    .rxm_eof           (rxm_eof),
+    .rxm_pmac          (rxm_pmac),
+    .rxm_status        (rxm_status),
+    .tsu_time_sec      (tsu_time_sec),
+    .tsu_time_ns       (tsu_time_ns),
+    .tsu_time_step     (tsu_time_step),
+    .psf_hdr_drop      (psf_hdr_drop),
+    .psf_hdr_ipv_valid (psf_hdr_ipv_valid),
+    .psf_hdr_ipv       (psf_hdr_ipv),
+    .psf_eof_drop      (psf_eof_drop),
+    .psf_eof_yellow    (psf_eof_yellow),
+    .rb_req_psfp       (rb_req[VG_WIN_PSFP]),
+    .rb_wr             (rb_wr),
+    .rb_addr           (rb_addr),
+    .rb_wdata          (rb_wdata),
+    .rb_lock           (rb_lock),
+    .psf_rb_ack        (psf_rb_ack),
+    .psf_rb_rdata      (psf_rb_rdata),
+    .psf_rb_err        (psf_rb_err),
+    .psf_st_valid      (psf_st_valid),
+    .psf_st_filter     (psf_st_filter),
+    .psf_st_flags      (psf_st_flags),
+    .psf_irq_ev        (psf_irq_ev),
+    .pwr_run_rxcls_core(pwr_run_rxcls_core),
+    .psf_idle          (psf_idle),
+    .psf_wake          (psf_wake)
+  );
+
+  // The statistics unit's per stream filter pipe (window 0xD000) takes the psf_st_* record;
+  // until that pipe is built the record has no reader here.
+  wire unused_psf_st;
+  assign unused_psf_st = ^{psf_st_valid, psf_st_filter, psf_st_flags};
 
   // ---------------------------------------------------------------------------------------
   // Time-stamp unit

@@ -73,14 +73,19 @@ module vg_tsn_mac_gateway (
   endgenerate
 
   vg_tsn_mac #(
-    .HOST_DW     (VG_GW_HOST_DW),
-    .NUM_CLASSES (VG_GW_NUM_CLASSES),
-    .TX_BUF_BYTES(VG_GW_TX_BUF_BYTES),
-    .RX_BUF_BYTES(VG_GW_RX_BUF_BYTES),
-    .GCL_ENTRIES (VG_GW_GCL_ENTRIES),
-    .NUM_CBS     (VG_GW_NUM_CBS),
-    .HAS_25G     (VG_GW_HAS_25G),
-    .HAS_FEC     (VG_GW_HAS_FEC)
+    .HOST_DW         (VG_GW_HOST_DW),
+    .NUM_CLASSES     (VG_GW_NUM_CLASSES),
+    .TX_BUF_BYTES    (VG_GW_TX_BUF_BYTES),
+    .RX_BUF_BYTES    (VG_GW_RX_BUF_BYTES),
+    .GCL_ENTRIES     (VG_GW_GCL_ENTRIES),
+    .NUM_CBS         (VG_GW_NUM_CBS),
+    .HAS_25G         (VG_GW_HAS_25G),
+    .HAS_FEC         (VG_GW_HAS_FEC),
+    .PSFP_SID_ENTRIES(VG_GW_PSFP_SID_ENTRIES),
+    .PSFP_FILTERS    (VG_GW_PSFP_FILTERS),
+    .PSFP_GATES      (VG_GW_PSFP_GATES),
+    .PSFP_GCL_ENTRIES(VG_GW_PSFP_GCL_ENTRIES),
+    .PSFP_METERS     (VG_GW_PSFP_METERS)
   ) u_mac (
     .clk_host            (clk_host),
     .rst_host_n          (rst_host_n),

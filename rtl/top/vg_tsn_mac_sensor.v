@@ -73,14 +73,19 @@ module vg_tsn_mac_sensor (
   endgenerate
 
   vg_tsn_mac #(
-    .HOST_DW     (VG_SP_HOST_DW),
-    .NUM_CLASSES (VG_SP_NUM_CLASSES),
-    .TX_BUF_BYTES(VG_SP_TX_BUF_BYTES),
-    .RX_BUF_BYTES(VG_SP_RX_BUF_BYTES),
-    .GCL_ENTRIES (VG_SP_GCL_ENTRIES),
-    .NUM_CBS     (VG_SP_NUM_CBS),
-    .HAS_25G     (VG_SP_HAS_25G),
-    .HAS_FEC     (VG_SP_HAS_FEC)
+    .HOST_DW         (VG_SP_HOST_DW),
+    .NUM_CLASSES     (VG_SP_NUM_CLASSES),
+    .TX_BUF_BYTES    (VG_SP_TX_BUF_BYTES),
+    .RX_BUF_BYTES    (VG_SP_RX_BUF_BYTES),
+    .GCL_ENTRIES     (VG_SP_GCL_ENTRIES),
+    .NUM_CBS         (VG_SP_NUM_CBS),
+    .HAS_25G         (VG_SP_HAS_25G),
+    .HAS_FEC         (VG_SP_HAS_FEC),
+    .PSFP_SID_ENTRIES(VG_SP_PSFP_SID_ENTRIES),
+    .PSFP_FILTERS    (VG_SP_PSFP_FILTERS),
+    .PSFP_GATES      (VG_SP_PSFP_GATES),
+    .PSFP_GCL_ENTRIES(VG_SP_PSFP_GCL_ENTRIES),
+    .PSFP_METERS     (VG_SP_PSFP_METERS)
   ) u_mac (
     .clk_host            (clk_host),
     .rst_host_n          (rst_host_n),

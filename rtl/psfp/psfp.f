@@ -1,0 +1,6 @@
+rtl/psfp/vg_psfp_sid.v
+rtl/psfp/vg_psfp_flt.v
+rtl/psfp/vg_psfp_mtr.v
+rtl/psfp/vg_psfp_regs.v
+rtl/psfp/vg_psfp_gates.v
+rtl/psfp/vg_psfp.v
