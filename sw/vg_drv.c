@@ -179,3 +179,121 @@ void vg_pwr_wake(const struct vg_dev *d)
 {
   wr(d, REG(VG_WIN_GLB, VG_GLB_PWR_WAKE), 1u);
 }
+
+/* Table sizes from PSFP_INFO: [7:0] identification entries, [15:8] filters, [23:16] meters. */
+static unsigned psfp_size(const struct vg_dev *d, unsigned field)
+{
+  return (rd(d, REG(VG_WIN_PSFP, VG_PSFP_INFO)) >> (8u * field)) & 0xffu;
+}
+
+uint32_t vg_psfp_rate(uint64_t bps)
+{
+  const uint64_t per_ns = 8000000000ull; /* bit/s of one octet per ns */
+  uint64_t q = bps / per_ns;
+  uint64_t r = bps % per_ns;
+  uint64_t m = 0;
+  unsigned s;
+
+  /* Largest shift that keeps the rounded mantissa within 16 bits; r << 31 fits 64 bits. */
+  for (s = 31u;; s--) {
+    m = (q << s) + (((r << s) + per_ns / 2u) / per_ns);
+    if (m < 0x10000u || s == 0u) {
+      break;
+    }
+  }
+  if (m > 0xffffu) {
+    m = 0xffffu;
+  }
+  return (uint32_t)m | ((uint32_t)s << VG_PSFP_MTR_SHIFT_LSB);
+}
+
+int vg_psfp_sid_write(const struct vg_dev *d, unsigned idx, const struct vg_psfp_sid *e)
+{
+  uint32_t w0;
+  uint32_t w1;
+  uint32_t w2;
+
+  if (idx >= psfp_size(d, 0u) || e->tag > 3u || e->vid > 0xfffu || e->handle > 0xffffu) {
+    return -1;
+  }
+  w0 = (uint32_t)e->addr[0] | ((uint32_t)e->addr[1] << 8) | ((uint32_t)e->addr[2] << 16) |
+       ((uint32_t)e->addr[3] << 24);
+  w1 = (uint32_t)e->addr[4] | ((uint32_t)e->addr[5] << 8) |
+       ((e->use_sa ? 1u : 0u) << VG_PSFP_SID_TYPE) | (e->tag << VG_PSFP_SID_TAG_LSB) |
+       ((e->valid ? 1u : 0u) << VG_PSFP_SID_VALID);
+  w2 = e->vid | (e->handle << VG_PSFP_SID_HANDLE_LSB);
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_SID_STG0), w0);
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_SID_STG1), w1);
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_SID_STG2), w2);
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_SID_WR), idx);
+  return 0;
+}
+
+int vg_psfp_filter_write(const struct vg_dev *d, unsigned idx, const struct vg_psfp_filter *f)
+{
+  uint32_t w0;
+  uint32_t w1;
+  uint32_t w2;
+
+  if (idx >= psfp_size(d, 1u) || f->handle > 0xffffu || f->prio > 7u || f->max_sdu > 0x3fffu ||
+      f->gate > 7u || f->meter > 15u) {
+    return -1;
+  }
+  w0 = f->handle | ((f->any_handle ? 1u : 0u) << VG_PSFP_FLT_ANY_HANDLE) |
+       (f->prio << VG_PSFP_FLT_PRIO_LSB) | ((f->any_prio ? 1u : 0u) << VG_PSFP_FLT_ANY_PRIO) |
+       ((f->valid ? 1u : 0u) << VG_PSFP_FLT_VALID);
+  w1 = f->max_sdu | ((f->block_en ? 1u : 0u) << VG_PSFP_FLT_BLOCK_EN);
+  w2 = f->gate | ((f->gate_en ? 1u : 0u) << VG_PSFP_FLT_GATE_EN) |
+       (f->meter << VG_PSFP_FLT_METER_LSB) | ((f->meter_en ? 1u : 0u) << VG_PSFP_FLT_METER_EN);
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_FLT_STG0), w0);
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_FLT_STG1), w1);
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_FLT_STG2), w2);
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_FLT_WR), idx);
+  return 0;
+}
+
+int vg_psfp_meter_write(const struct vg_dev *d, unsigned idx, const struct vg_psfp_meter *m)
+{
+  uint32_t flags;
+
+  if (idx >= psfp_size(d, 2u) || m->cbs > 0x7fffffu || m->ebs > 0x7fffffu) {
+    return -1;
+  }
+  flags = ((m->coupling ? 1u : 0u) << VG_PSFP_MTR_CF) |
+          ((m->color_aware ? 1u : 0u) << VG_PSFP_MTR_COLOR_AWARE) |
+          ((m->drop_yellow ? 1u : 0u) << VG_PSFP_MTR_DROP_YELLOW) |
+          ((m->mark_red_en ? 1u : 0u) << VG_PSFP_MTR_MARK_RED_EN);
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_MTR_STG0), vg_psfp_rate(m->cir_bps));
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_MTR_STG1), vg_psfp_rate(m->eir_bps));
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_MTR_STG2), m->cbs);
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_MTR_STG3), m->ebs);
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_MTR_STG4), flags);
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_MTR_WR), idx);
+  return 0;
+}
+
+void vg_psfp_enable(const struct vg_dev *d, int en, unsigned def_prio)
+{
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_CTRL),
+     ((en ? 1u : 0u) << VG_PSFP_CTRL_EN) | ((def_prio & 7u) << VG_PSFP_CTRL_PRIO_LSB));
+}
+
+uint32_t vg_psfp_blocked(const struct vg_dev *d)
+{
+  return rd(d, REG(VG_WIN_PSFP, VG_PSFP_FLT_BLOCK));
+}
+
+void vg_psfp_unblock(const struct vg_dev *d, uint32_t mask)
+{
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_FLT_BLOCK), mask);
+}
+
+uint32_t vg_psfp_marked_red(const struct vg_dev *d)
+{
+  return rd(d, REG(VG_WIN_PSFP, VG_PSFP_MTR_RED));
+}
+
+void vg_psfp_unmark_red(const struct vg_dev *d, uint32_t mask)
+{
+  wr(d, REG(VG_WIN_PSFP, VG_PSFP_MTR_RED), mask);
+}

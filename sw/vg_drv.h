@@ -70,4 +70,54 @@ unsigned vg_pwr_quiesce_state(const struct vg_dev *d, unsigned *deny_reason);
 /* A wake event by software (PWR_WAKE): raises wake while quiesced, denies a drain. */
 void vg_pwr_wake(const struct vg_dev *d);
 
+/* Per-stream filtering and policing (psfp unit page, "Register map"). Each table entry is
+ * written whole: staging registers, then the write command. Functions return 0, or -1 for an
+ * index outside the configuration (PSFP_INFO) or a field out of range. */
+struct vg_psfp_sid {
+  uint8_t addr[6];   /* destination address (use_sa 0) or source address (use_sa 1) */
+  int use_sa;        /* 0 null stream identification, 1 source MAC and VLAN identification */
+  unsigned tag;      /* 1 tagged, 2 priority (untagged or VID 0), 3 all; 0 no frame */
+  unsigned vid;      /* VID for tag 1 */
+  unsigned handle;   /* stream handle, 16 bits */
+  int valid;
+};
+struct vg_psfp_filter {
+  unsigned handle;   /* stream handle matched, unless any_handle */
+  int any_handle;
+  unsigned prio;     /* priority matched, unless any_prio */
+  int any_prio;
+  unsigned max_sdu;  /* maximum SDU size in octets, 0: no limit */
+  int block_en;      /* StreamBlockedDueToOversizeFrameEnable */
+  int gate_en;
+  unsigned gate;
+  int meter_en;
+  unsigned meter;
+  int valid;
+};
+struct vg_psfp_meter {
+  uint64_t cir_bps;  /* committed information rate, bit/s */
+  uint64_t eir_bps;  /* excess information rate, bit/s */
+  uint32_t cbs;      /* committed burst size, octets (below 2^23) */
+  uint32_t ebs;      /* excess burst size, octets (below 2^23) */
+  int coupling;      /* CF */
+  int color_aware;   /* colour from DEI */
+  int drop_yellow;   /* DropOnYellow */
+  int mark_red_en;   /* MarkAllFramesRedEnable */
+};
+/* Rate register value (mantissa [15:0], shift [20:16]) nearest to bps: mantissa * 2^-shift
+ * octets per ns, the mantissa normalized to 2^15 or more where the shift allows. */
+uint32_t vg_psfp_rate(uint64_t bps);
+int vg_psfp_sid_write(const struct vg_dev *d, unsigned idx, const struct vg_psfp_sid *e);
+int vg_psfp_filter_write(const struct vg_dev *d, unsigned idx, const struct vg_psfp_filter *f);
+/* Write meter idx; its buckets start full. */
+int vg_psfp_meter_write(const struct vg_dev *d, unsigned idx, const struct vg_psfp_meter *m);
+/* PSFP_CTRL: enable identification (en) and the priority of untagged frames. */
+void vg_psfp_enable(const struct vg_dev *d, int en, unsigned def_prio);
+/* Blocked filters (bit per filter); vg_psfp_unblock clears the filters in mask. */
+uint32_t vg_psfp_blocked(const struct vg_dev *d);
+void vg_psfp_unblock(const struct vg_dev *d, uint32_t mask);
+/* Meters in the MarkAllFramesRed state; vg_psfp_unmark_red clears the meters in mask. */
+uint32_t vg_psfp_marked_red(const struct vg_dev *d);
+void vg_psfp_unmark_red(const struct vg_dev *d, uint32_t mask);
+
 #endif /* VG_DRV_H */

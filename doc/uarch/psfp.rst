@@ -247,9 +247,12 @@ command starts a meter full.
 Atomic commit: a write command copies the staging registers into the entry at the end of the
 register access cycle; every decision stage reads each table once per frame (identification
 entries in h0, filter entries and blocked states in h1, meter entries in mr, below), so a frame
-sees the old or the new entry. A meter operation that is in the meter pipeline when its meter
-is written finishes with the old entry and writes no state; the operations that read the meter
-after the write see the new entry and the full buckets.
+sees the old or the new entry. A meter write takes two cycles: the command cycle copies the
+entry, the next cycle fills the buckets from it and sets the last time. Every operation on that
+meter that is in the meter pipeline (mr to m5) in either cycle writes no state and passes
+(neither discarded nor yellow, no RED); the operations whose mr follows see the new entry and
+the full buckets. A GATE at or above ``PSFP_GATES`` counts as no gate, a METER at or above
+``PSFP_METERS`` as no meter.
 
 Frame contexts and decision pipeline
 ------------------------------------
@@ -300,10 +303,10 @@ e0     t       from ``rxm_*`` and the context: frame length ``L`` (octets DA to 
                end of this cycle
 e1     t + 1   ``gc_valid`` (registered) for a frame that passed its gate at the start and the
                SDU check; answer in ``t + 1 + VG_PSFP_GATE_LAT``
-mr     t + 2   meter entry, last time and state read (meter pipeline, section "Meter
-               arithmetic")
-m0     t + 3   the charge answer decides whether the meter is charged; elapsed time; last time
-               written
+mr     t + 2   meter entry read and carried with the operation (meter pipeline, section
+               "Meter arithmetic")
+m0     t + 3   the charge answer decides whether the meter is used; last time read, elapsed
+               time, last time written
 m1     t + 4   elapsed time normalized
 m2     t + 5   two 16 x 16 products (committed and excess rate)
 m3     t + 6   products shifted to tokens
@@ -454,12 +457,14 @@ octets is metered within 1 % of CIR and EIR for rates of 23 kb/s and up (``R_m``
 and within 0.01 % for normalized rates. These are design figures from the arithmetic; the test
 that measures them is the verification plan's.
 
-Back to back: the committed bucket's loop (read, refill, test, charge) is the one stage m4 and
-the excess bucket's the one stage m5; the last time is read in mr and written in m0. An
-operation in m0, m4 or m5 whose previous operation (one cycle earlier in the same stage) was on
-the same meter and wrote takes that operation's result instead of the value it read
-(forwarding); two or more cycles apart the stored state is already written. So operations on
-one meter in consecutive cycles give the results of sequential processing.
+Back to back: each state field is read and written in one stage: the last time in m0, the
+committed bucket's loop (read, refill, test, charge) in m4, the excess bucket and
+MarkAllFramesRed in m5. The next operation reaches that stage one cycle later and reads the
+written value, so operations on one meter in consecutive cycles give the results of sequential
+processing. The one state read ahead of its writer is MarkAllFramesRed in m4 (the green test):
+m4 takes a set made by the m5 operation of the same cycle on the same meter (forwarding). A
+clear of ``PSFP_MTR_RED`` in cycle ``c`` applies to operations whose m4 is after ``c``; a set and
+a clear of one meter in the same cycle leave it set.
 
 Meter state: per meter ``T_k`` (64 bits), ``B_c``, ``B_e`` (32 each) and MarkAllFramesRed, 129
 bits: 2064 bits at 16 meters, 516 at 4, in flops (below 4,096 bits); configuration 108 bits per

@@ -92,7 +92,9 @@ id   gate          clock in   logic on the gated clock
 4    TXFR          clk_core   framer and PAUSE/PFC generator
 5    RXMAC         clk_core   RX MAC and reassembly; the quanta timers and the pause vector run
                               ungated, so that a pause keeps its time while the MAC is gated
-6    RXCLS_CORE    clk_core   classifier, buffer, write contexts, egress reads, its registers
+6    RXCLS_CORE    clk_core   classifier, buffer, write contexts, egress reads, its registers;
+                              the stream filtering and policing unit (psfp) beside it; its
+                              idle input is ``rxcls_core_idle && psf_idle`` (top level)
 7    RXCLS_HOST    clk_host   RX egress AXI4-Stream master, read side of the core-to-host FIFO
 8    STATS         clk_core   statistics unit after its input registers (below)
 ===  ============  =========  ================================================================
@@ -146,7 +148,8 @@ RXMAC         ``ra_rx_sof_wake``; the start-of-frame hold after it (below); regi
 RXCLS_CORE    RXMAC enable (words have no ready); RXCLS_HOST busy, that is its idle flag low,
               synchronized to ``clk_core`` (egress reads); the fall of
               the quiesce stop (resume: the cycle of the fall and four more; frames held in the
-              buffer while egress was stopped are delivered); register access
+              buffer while egress was stopped are delivered); register access to the rxcls or
+              the psfp window; ``psf_wake`` (psfp stream gates, psfp page)
 RXCLS_HOST    RXCLS_CORE busy, that is ``rxcls_core_idle`` low, synchronized to ``clk_host`` (the
               core-to-host FIFO's read side sees new words only on its own clock)
 STATS         TXQ_CORE, TXMM, TXFR, RXMAC or RXCLS_CORE enable (their events have no ready);
@@ -377,10 +380,11 @@ Rules where the sections above leave a choice (they bind the RTL and the power t
   term: a port in link fault (no link partner, no block lock, hi_ber) closes TXFR and STATS and
   can be quiesced.
 * Register access: the bridge decodes the window, and for a gated window (txq, tsel, txmm, txfr,
-  rxmac, rxcls, stats) raises that window's wake register first; it pulses ``rb_req`` only when
+  rxmac, rxcls, stats, psfp) raises that window's wake register first; it pulses ``rb_req`` only when
   the window's gates run in a cycle where the wake was already up, so the gates stay open from
   ``rb_req`` to ``rb_ack``. That adds 1 core cycle to an access of a gated window, 2 when its
-  gate was closed. The txq window wakes TXQ_CORE (its registers), the rxcls window RXCLS_CORE.
+  gate was closed. The txq window wakes TXQ_CORE (its registers), the rxcls and psfp windows
+  RXCLS_CORE.
 * Ready masking: besides the rule in "Clock gating", a unit also masks with its ``pwr_run``
   every ready and valid it drives to another gated unit whose gate can be open while its own is
   closed (for example TXMM's readies to TXQ_CORE and TXFR, whose gates open on their own wake

@@ -61,6 +61,14 @@ rxm_pmac               in   1           selects the write context
 rxm_status             in   16          with eof
 rxm_len                in   14          with eof; not used (see deviations)
 rxm_ts                 in   80          with eof
+**psfp results**                        ``clk_core``, registered in psfp, per context (index 0
+                                        express, 1 preemptable); psfp page, "Classifier
+                                        interface"
+psf_hdr_drop           in   2           start discard
+psf_hdr_ipv_valid      in   2           start result has an IPV
+psf_hdr_ipv            in   6           IPV, 3 bits per context
+psf_eof_drop           in   2           end discard
+psf_eof_yellow         in   2           passed yellow: DEI set towards the host
 **host RX stream**                      AXI4-Stream master, ``clk_host``
 m_axis_rx_tvalid       out  1
 m_axis_rx_tready       in   1
@@ -108,7 +116,7 @@ pages                       256                   32
 A frame starts on a page boundary. Line 0 of its first page is the frame's header line; data
 lines follow from line 1 on and continue on line 0 of each following page. The header line is
 written when the frame ends and holds the host status in bits [15:0] and the timestamp in
-[95:16] (the ``m_axis_rx_tuser`` value); the rest is zero. A frame of ``L`` octets takes
+[95:16] (the ``m_axis_rx_tuser`` value), and in bit 96 the psfp DEI mark; the rest is zero. A frame of ``L`` octets takes
 ``ceil(L / line octets) + 1`` lines. A 64-octet frame takes one page (3 of 8 lines on the
 gateway, 5 of 8 on the sensor port), so the gateway holds at most 256 frames.
 
@@ -165,8 +173,11 @@ idle unit reads ``RXC_FREE`` = pages - 2 and a single context can fill pages - 1
 Ingress pipeline and classification
 -----------------------------------
 
-Stage ``s0`` registers every RX MAC word. A per-context word counter marks word 0 (octets 0..7:
-DA and two SA octets) and word 1 (octets 8..15: Ethertype at octets 12..13, TCI at 14..15).
+Six registers ahead of ``s0`` (``p1``..``p6``, ``VG_RXC_PSFP_STAGES``) delay the RX MAC word
+stream, so that the stream filtering and policing unit's decisions on the undelayed stream are
+ready when the classifier needs them (psfp page, "Classifier interface"). Stage ``s0`` registers
+every word from ``p6``. A per-context word counter marks word 0 (octets 0..7: DA and two SA
+octets) and word 1 (octets 8..15: Ethertype at octets 12..13, TCI at 14..15).
 
 ========  =================================================================================
 stage     work (in the cycle that holds the word in the stage register)
@@ -178,7 +189,9 @@ s0        16 parallel 48-bit compares of the DA against the valid unicast entrie
 s1        OR of the unicast hits; hash bin = low 8 bits of NOT(partial A XOR partial B),
           the value ``zlib.crc32`` gives for the six DA octets; PCP to class map or
           ``DEFAULT_CLASS``, clamp to ``NC-1``
-s2        hash bit lookup (256 to 1 multiplexer); accept decision and match kind
+s2        hash bit lookup (256 to 1 multiplexer); accept decision and match kind; word 1:
+          the psfp start result of the word's context (``psf_hdr_*``): with an IPV the
+          class is ``RXC_PCP_MAP[ipv]`` clamped to ``NC-1``, and the start discard flag
 (result)  written into the context's result registers at the end of s2
 ========  =================================================================================
 
@@ -187,7 +200,9 @@ the two halves are computed separately (each an XOR tree over 24 data bits) and 
 stage later.
 
 A delay line of three registers after ``s0`` (``d1``..``d3``) feeds the words to the write
-contexts, so a word reaches its context four cycles after it was on ``rxm_*`` and the filter
+contexts; an ``eof`` word takes the psfp end result of its context (``psf_eof_drop``,
+``psf_eof_yellow``) as it moves from ``d2`` into ``d3``. A word reaches its context ten cycles
+after it was on ``rxm_*`` (six of them for psfp) and the filter
 result of word 0 and the class of word 1 are in the result registers when those words reach
 the context, at any word cadence. A context latches the filter result at its start of frame
 and the class at its first line write; a following frame overwrites the result registers only
@@ -303,8 +318,14 @@ frame's context treats an open frame ended by a ``sof`` as a bad drop, as before
 Frame end: a frame dropped by the address filter is discarded from its first word, takes no
 page and makes a FILTER record. A runt (status ``RUNT``) is always dropped, and a frame
 with ``status & VG_RXS_BAD_MASK`` is dropped unless ``FWD_BAD``; both make a BAD_DROP record and
-return their pages. Each dropped frame makes one record: filtered first, then
-MAC control, then tail drop, then discard (FRAG_ERR), then bad. A ``sof`` in a frame without ``eof`` ends the open frame as a bad drop. The
+return their pages. Stream filtering and policing (psfp page, "Classifier interface"): a frame
+with the start discard is dropped at its first line like a MAC control frame (no page); a frame
+with the end discard is dropped at its ``eof`` (pages returned by RET); both make a record with
+``VG_STC_PSFP_DROP``. A passed yellow frame with a VLAN tag has bit 96 of its header line set
+(``VG_RXC_HDR_DEI``); the egress splitter sets bit 116 (octet 14 bit 4, the TCI's DEI) of that
+frame's first data line. Each dropped frame makes one record: filtered first, then stream
+filter (start), then MAC control, then tail drop, then discard (FRAG_ERR), then bad, then
+stream filter (end). A ``sof`` in a frame without ``eof`` ends the open frame as a bad drop. The
 stored length (``frame_len``) is the sum of ``rxm_nbytes`` of the frame's words.
 
 SRAM arbitration
@@ -391,7 +412,8 @@ Statistics events
 
 One record per frame fate: ACCEPT (class, stored length) at the queue link; FILTER at the
 ``sof`` of a frame the address filter rejects, and at the first line of a dropped MAC control
-frame; TAIL_DROP at the failed page take; DISCARD and BAD_DROP at the drop. The contexts give
+frame; TAIL_DROP at the failed page take; DISCARD and BAD_DROP at the drop; PSFP_DROP at the
+first line (psfp start discard) or at the ``eof`` (psfp end discard). The contexts give
 at most one record per cycle (only the context that takes this cycle's word acts); a ``sof``
 that ends an open frame and is itself filtered gives one record with both flags (class of the
 ended frame). Link records (ACCEPT) wait in a four-entry FIFO and leave in cycles without a
@@ -515,14 +537,15 @@ Latencies
 Core cycles unless stated. These are design figures from the pipeline structure; no make
 target measures them yet.
 
-* ``rxm_*`` word to its context: 4.
-* ``eof`` to queue link: 4 (delay) + 1 (command FIFO) + 2 grants, more while the other context
+* ``rxm_*`` word to its context: 10 (4 before psfp; the six added registers are the whole RX
+  path's added latency).
+* ``eof`` to queue link: 10 (delay) + 1 (command FIFO) + 2 grants, more while the other context
   or earlier commands hold the port.
 * Link to egress selection e0: 1; e0 to first header read arbitration: 4 (when the fetch is
   idle).
 * Arbitration to line FIFO: 4; line FIFO to beat FIFO: 1.
 * Beat FIFO push to ``m_axis_rx_tvalid``: ``SYNC_STAGES + 1`` to ``+ 2`` host edges.
-* Sum for an idle unit, eof word to first TVALID: about 17 core cycles plus 3 to 4 host
+* Sum for an idle unit, eof word to first TVALID: about 23 core cycles plus 3 to 4 host
   cycles.
 
 Register window (0x9000)
