@@ -176,7 +176,8 @@ module vg_psfp_mtr #(
 
   assign wr0   = v0_q && use0_q && in_ok && !kill0_q && !kill(mtr0_q);
   assign dt0   = meter_time - tlast_q[mtr0_q[MIW-1:0]];
-  assign dcap0 = (dt0 > CAP) ? CAP[29:0] : dt0[29:0];
+  // At or above 2^30 ns the elapsed time is limited (a bit test, no compare chain).
+  assign dcap0 = (|dt0[63:VG_PSFP_ELAPSED_W]) ? CAP[29:0] : dt0[29:0];
 
   reg             v1_q;
   reg             wr1_q;
