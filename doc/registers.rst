@@ -640,3 +640,97 @@ from the first cycle after the reset; counter reads and writes during the init s
 answered as at any time and exact; ``STATS_CMD`` writes are ignored until ``INIT_DONE`` reads 1. A snapshot is read with ``SNAP_SEL`` set once ``SNAP_DONE`` is set;
 every snapshot counter is the count of exactly the events whose record reached the unit in the
 cycle of the SNAPSHOT write or earlier.
+
+psfp window, stream gates (0xC800..0xCFFF)
+------------------------------------------
+
+Stream gates of per-stream filtering and policing (unit page ``doc/uarch/psfp.rst``, "Stream
+gates"). ``GT`` is ``PSFP_GATES``, ``GE`` is ``PSFP_GCL_ENTRIES``. Gate ``g`` (below ``GT``)
+has its block at ``0xC800 + 0x80 g`` (the table gives the offsets of gate 0 within the window);
+offsets of a gate at or above ``GT``, and offsets in the range that the table does not name,
+answer PSLVERR. Times are PTP times, durations integer nanoseconds. ``WO``: write-only command,
+reads 0.
+
+=======  ===================  =======  ====  =====  ================================================
+offset   name                 acc      lock  reset  fields
+=======  ===================  =======  ====  =====  ================================================
+0x800    PSG_CTRL             RW       L     0x10   [0] GATE_ENABLE; [1] CONFIG_CHANGE: a write with
+                                                    [1] and [0] set requests a config change
+                                                    (ignored while CONFIG_PENDING), reads 0;
+                                                    [4] ADMIN_STATE (PSFPAdminGateStates, 1 open);
+                                                    [5] ADMIN_IPV_VALID, [10:8] ADMIN_IPV
+                                                    (PSFPAdminIPV); [12] INV_RX_EN
+                                                    (GateClosedDueToInvalidRxEnable); [13]
+                                                    OCT_EX_EN (GateClosedDueToOctetsExceededEnable)
+0x804    PSG_STATUS           RO/W1C         0      [0] STATE (gate state in effect, list or
+                                                    admin), [1] OPEN (what a query answers now),
+                                                    [2] IPV_VALID, [6:4] IPV (in effect), [16]
+                                                    CLOSED_INV_RX (W1C), [17] CLOSED_OCT (W1C),
+                                                    [20] CONFIG_PENDING, [21] CCT_VALID, [22]
+                                                    RUNNING, [23] OPER_VALID, [24] CFG_CHANGE_ERR
+                                                    (W1C), [31:28] current entry index
+0x808    PSG_ADMIN_LEN        RW       L     1      [4:0] AdminControlListLength, 1 to GE
+0x80C    PSG_ADMIN_BASE_NS    RW       L     0      [29:0] AdminBaseTime ns, below 10^9
+0x810    PSG_ADMIN_BASE_S_LO  RW       L     0      [31:0] AdminBaseTime seconds [31:0]
+0x814    PSG_ADMIN_BASE_S_HI  RW       L     0      [15:0] AdminBaseTime seconds [47:32]
+0x818    PSG_ADMIN_CYCLE      RW       L     1000   [29:0] AdminCycleTime ns, 256 to 999999999
+0x81C    PSG_ADMIN_CYC_EXT    RW       L     0      [29:0] AdminCycleTimeExtension ns, below 10^9
+0x820    PSG_OPER_LEN         RO             0      [4:0] OperControlListLength
+0x824    PSG_OPER_BASE_NS     RO             0      OperBaseTime ns
+0x828    PSG_OPER_BASE_S_LO   RO             0      OperBaseTime seconds [31:0]
+0x82C    PSG_OPER_BASE_S_HI   RO             0      OperBaseTime seconds [47:32]
+0x830    PSG_OPER_CYCLE       RO             0      OperCycleTime ns
+0x834    PSG_OPER_CYC_EXT     RO             0      OperCycleTimeExtension ns
+0x838    PSG_CCT_NS           RO             0      ConfigChangeTime ns (valid with CCT_VALID)
+0x83C    PSG_CCT_S_LO         RO             0      ConfigChangeTime seconds [31:0]
+0x840    PSG_CCT_S_HI         RO             0      ConfigChangeTime seconds [47:32]
+0xC00    PSG_INFO             RO             \-     [3:0] GT, [12:8] GE
+0xC04    PSG_ENT_CTRL         RW             0      staging entry: [0] STATE, [1] IPV_VALID, [4:2]
+                                                    IPV, [5] OCT_VALID
+0xC08    PSG_ENT_INTERVAL     RW             256    [29:0] TimeInterval ns, 256 to 999999999
+0xC0C    PSG_ENT_OCTMAX       RW             0      [27:0] IntervalOctetMax, octets
+0xC10    PSG_ENT_WR           WO       L     0      write [3:0] entry, [10:8] gate: the staging
+                                                    entry is written whole into that entry of the
+                                                    gate's administrative list; PSLVERR for an
+                                                    entry or gate out of range or while the gate is
+                                                    CONFIG_PENDING
+0xC14    PSG_ENT_RD           WO             0      write [3:0] entry, [10:8] gate, [16] BANK (0
+                                                    administrative, 1 operational): the entry is
+                                                    read into PSG_RD_*; PSLVERR out of range
+0xC18    PSG_RD_CTRL          RO             0      [5:0] as PSG_ENT_CTRL, of the entry read
+0xC1C    PSG_RD_INTERVAL      RO             0      [29:0] its TimeInterval
+0xC20    PSG_RD_OCTMAX        RO             0      [27:0] its IntervalOctetMax
+=======  ===================  =======  ====  =====  ================================================
+
+Writes of a duration or ns field at or above its limit, of ``PSG_ADMIN_LEN`` outside 1 to GE,
+of ``PSG_ADMIN_CYCLE`` or ``PSG_ENT_INTERVAL`` below 256, and of any administrative register of
+a gate (``PSG_ADMIN_*``) while it is CONFIG_PENDING complete with PSLVERR and change nothing.
+``PSG_CTRL`` may be written while CONFIG_PENDING (stop, state, IPV, enables); a second
+CONFIG_CHANGE is ignored then. ``PSG_ENT_WR`` and ``PSG_ENT_RD`` are answered once the list RAM
+has been written or read (at most 8 core cycles). ``PSFP_GATE_CLOSED`` (interrupt cause 24)
+fires when CLOSED_INV_RX or CLOSED_OCT of any gate is set. The datapath reset stops every list
+and clears the status, the operational values and the closed states; the register reset clears
+the configuration.
+
+stats window, per stream filter counters (0xD000)
+-------------------------------------------------
+
+Counters of pipe ``PSF`` (statistics unit page, "Per stream filter counters"). Counter ``k`` of
+stream filter ``f`` (below ``PSFP_FILTERS``) has its low word at ``0x40 f + 8 k`` and its high
+word at ``0x40 f + 8 k + 4``; they follow the rules of the stats window (0xB000): reads and
+writes through the update pipeline, answered five core cycles after the request, the high word
+latched by the low-word read, writes of ``{STATS_WR_HI, data}``, clear on read with
+``STATS_CTRL.COR``, snapshot reads with ``STATS_CTRL.SNAP_SEL``, and ``STATS_CMD`` snapshot and
+clear acting on these counters together with all others. ``k`` = 6 and 7, filters at or above
+``PSFP_FILTERS`` and offsets from ``0x40 x PSFP_FILTERS`` on answer PSLVERR.
+
+==  ============  ===  ===================================================================
+k   name          acc  counts (IEEE 802.1Q stream filter counters)
+==  ============  ===  ===================================================================
+0   PSF_MATCH     RW   MatchingFramesCount: frames that matched the filter
+1   PSF_PASS      RW   PassingFramesCount: frames that passed the filter's stream gate
+2   PSF_NOT_PASS  RW   NotPassingFramesCount: frames discarded by the stream gate
+3   PSF_SDU_PASS  RW   PassingSDUCount: frames that passed the maximum SDU size check
+4   PSF_SDU_DROP  RW   NotPassingSDUCount: frames over the maximum SDU size
+5   PSF_RED       RW   REDFramesCount: frames discarded red by the flow meter
+==  ============  ===  ===================================================================

@@ -273,6 +273,56 @@
 #define VG_STATS_STATUS_SNAP_DONE    0x0u
 #define VG_STATS_STATUS_CLEAR_BUSY   0x2u
 #define VG_STATS_STATUS_INIT_DONE    0x4u  /* counters cleared after the datapath reset */
+#define VG_STATS_PSF_STRIDE          0x40u  /* bytes per stream filter */
+#define VG_SC_PSF_MATCH              0x0u  /* MatchingFramesCount */
+#define VG_SC_PSF_PASS               0x1u  /* PassingFramesCount */
+#define VG_SC_PSF_NOT_PASS           0x2u  /* NotPassingFramesCount */
+#define VG_SC_PSF_SDU_PASS           0x3u  /* PassingSDUCount */
+#define VG_SC_PSF_SDU_DROP           0x4u  /* NotPassingSDUCount */
+#define VG_SC_PSF_RED                0x5u  /* REDFramesCount */
+#define VG_PSG_BASE                  0x800u
+#define VG_PSG_STRIDE                0x80u
+#define VG_PSG_CTRL                  0x0u  /* [0] enable [1] config change [4] admin state */
+#define VG_PSG_STATUS                0x4u  /* [0] state [1] open [2] IPV valid [6:4] IPV */
+#define VG_PSG_ADMIN_LEN             0x8u
+#define VG_PSG_ADMIN_BASE_NS         0xCu
+#define VG_PSG_ADMIN_BASE_S_LO       0x10u
+#define VG_PSG_ADMIN_BASE_S_HI       0x14u
+#define VG_PSG_ADMIN_CYCLE           0x18u
+#define VG_PSG_ADMIN_CYC_EXT         0x1Cu
+#define VG_PSG_OPER_LEN              0x20u
+#define VG_PSG_OPER_BASE_NS          0x24u
+#define VG_PSG_OPER_BASE_S_LO        0x28u
+#define VG_PSG_OPER_BASE_S_HI        0x2Cu
+#define VG_PSG_OPER_CYCLE            0x30u
+#define VG_PSG_OPER_CYC_EXT          0x34u
+#define VG_PSG_CCT_NS                0x38u
+#define VG_PSG_CCT_S_LO              0x3Cu
+#define VG_PSG_CCT_S_HI              0x40u
+#define VG_PSG_INFO                  0xC00u  /* [3:0] gates, [12:8] list entries */
+#define VG_PSG_ENT_CTRL              0xC04u  /* [0] state [1] IPV valid [4:2] IPV [5] oct valid */
+#define VG_PSG_ENT_INTERVAL          0xC08u
+#define VG_PSG_ENT_OCTMAX            0xC0Cu
+#define VG_PSG_ENT_WR                0xC10u  /* [3:0] entry [10:8] gate */
+#define VG_PSG_ENT_RD                0xC14u  /* [3:0] entry [10:8] gate [16] bank */
+#define VG_PSG_RD_CTRL               0xC18u
+#define VG_PSG_RD_INTERVAL           0xC1Cu
+#define VG_PSG_RD_OCTMAX             0xC20u
+#define VG_PSG_CTRL_EN               0x0u
+#define VG_PSG_CTRL_CHANGE           0x1u
+#define VG_PSG_CTRL_STATE            0x4u
+#define VG_PSG_CTRL_IPV_V            0x5u
+#define VG_PSG_CTRL_IPV_LSB          0x8u
+#define VG_PSG_CTRL_INV_EN           0xCu
+#define VG_PSG_CTRL_OCT_EN           0xDu
+#define VG_PSG_ST_CLOSED_INV         0x10u
+#define VG_PSG_ST_CLOSED_OCT         0x11u
+#define VG_PSG_ST_PENDING            0x14u
+#define VG_PSG_ST_CCT_VALID          0x15u
+#define VG_PSG_ST_RUNNING            0x16u
+#define VG_PSG_ST_OPER_VALID         0x17u
+#define VG_PSG_ST_CFG_ERR            0x18u
+#define VG_PSG_RD_BANK               0x10u  /* in PSG_ENT_RD: 1 operational list */
 #define VG_SC_TX_FRAMES              0x0u
 #define VG_SC_TX_OCTETS              0x1u
 #define VG_SC_TX_FRAMES_OK           0x2u

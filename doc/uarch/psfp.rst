@@ -128,5 +128,174 @@ Configuration lock (``rb_lock``) as in the other windows: the table writes and e
 lockable; state clears (blocked filter, closed gate) and counters are not.
 
 *To be written: register map of the window, frame contexts and decision pipeline, timing of
-the start and end decisions, classifier interface, meter arithmetic, gate lists, power,
-statistics.*
+the start and end decisions, classifier interface, meter arithmetic, power of the unit top,
+statistics.* The stream gates are specified below.
+
+Stream gates (``vg_psfp_gates``)
+--------------------------------
+
+References: IEEE 802.1Q, the clauses on stream gates and their state machines in "Per-stream
+filtering and policing" (stream gate instance table, stream gate control list, the
+closed-due-to-invalid-RX and closed-due-to-octets-exceeded states). The list operation and
+the config change follow the same standard's scheduled-traffic list (ConfigChange,
+ConfigChangeTime, SetCycleStartTime), exactly as the transmission selector does
+(``doc/uarch/tsel.rst``, "List config state machine" and "Cycle timer"), through the shared
+modules of "Shared list modules" below.
+
+Entry. Every list entry is one 64-bit word:
+
+========  ==========  =================================================================
+bits      field       meaning
+========  ==========  =================================================================
+[0]       STATE       gate state of the interval: 1 open, 0 closed
+[1]       IPV_VALID   the entry has an IPV (0: null, the frame keeps its priority)
+[4:2]     IPV         internal priority value
+[5]       OCT_VALID   the entry has an IntervalOctetMax (0: no octet limit)
+[35:6]    INTERVAL    TimeInterval, ns, 256 to 999,999,999 (``VG_PSFP_GCL_MIN_NS`` = 256)
+[63:36]   OCT_MAX     IntervalOctetMax, octets (28 bits)
+========  ==========  =================================================================
+
+Lists. Each gate has two physical banks of ``GCL_ENTRIES`` entries: one is the administrative
+list, the other the operational list (``oper_bank[g]`` says which); at a switch the banks swap
+roles as in the selector, so software rewrites the administrative list before the next
+ConfigChange. All lists are one ``vg_ram_sp`` of ``2 x GATES x GCL_ENTRIES`` words of 64 bits,
+word ``{g, bank, entry}``, ``OREG = 0``: on the gateway 256 words, one ``fakeram_256x64``
+macro (16,384 bits); on the sensor port 32 words, 2,048 bits, flops (the wrapper's rule).
+
+Per gate the engine keeps in flops: the current entry (state, IPV, octet limit, interval,
+index, start time, end offset within the cycle), the start of the current cycle, one
+prefetched next entry with its absolute start time (and whether it starts a cycle and whether
+that cycle is the switch to the new list), the interval tag (8 bits, incremented at every
+entry change) and the octets charged in the current interval (28 bits, saturating).
+
+Entry change. Every cycle, for every gate in parallel, the registered time ``time_q`` is
+compared with the start of the prefetched entry (``ge_q``, registered: the compare has a
+stage of its own); a prefetched entry is armed one edge after it is written, so its compare
+is never stale. When it is armed and ``ge_q`` is set, the entry becomes current at the next
+edge: the gate state, IPV and octet limit change two edges after the time bus reaches the
+start (time register, compare register). A prefetched entry that starts a cycle also sets the
+current cycle start; one that is the switch to the new list makes the operational copies take
+the administrative values (list length, base time, cycle time, extension), swaps the banks and
+ends ConfigPending.
+
+Prefetch (one sequencer for all gates, round-robin over the gates with a request; one job at a
+time). After every entry change, and whenever a change becomes known (below), the gate asks
+for its next entry. The job, four cycles, one add or compare per cycle:
+
+* P0: RAM read of entry ``i + 1`` of the operational bank (when ``i + 1`` is below the list
+  length); ``cand = start(i) + interval(i)``; ``sA = S + OCT`` (cycle start plus cycle time,
+  ``vg_gcl_next``).
+* P1: the read word is captured; ``lim = sA + OCTE`` (``vg_gcl_next``).
+* P2: next cycle start ``Sn = CCT`` when a change is pending with ConfigChangeTime valid and
+  ``CCT <= lim``, else ``Sn = sA`` (the standard's rule, as in the selector: a change inside
+  the current cycle truncates it, one within the extension after its end extends it). The
+  next entry wraps to entry 0 of the next cycle when ``i`` is the last entry, or when the end
+  offset of ``i`` has reached the cycle time (the list is cut at the cycle time), or when
+  ``cand >= Sn`` (truncation); then entry 0 is read from the bank of that cycle (the
+  administrative bank for the switch).
+* P3: the next entry is written: entry ``i + 1`` at ``cand``, or entry 0 at ``Sn``.
+
+A start job (the first cycle of a schedule) enters at P2 with the wrap forced and ``Sn`` the
+start time. The last entry of a list, and the entry in effect at the cycle time in an
+extended cycle, hold until the next cycle start.
+
+Timing of the prefetch. A gate's next entry is written at most ``GATES`` jobs plus one
+register access after its entry change: ``8 x 4 + 4 + 2`` = 38 core cycles, 97 ns at 2.56 ns,
+on the gateway. Intervals and cycle times are therefore at least ``VG_PSFP_GCL_MIN_NS`` (256
+ns; the register window refuses shorter ones), so every next entry is armed before its start.
+An entry that a cycle cut or a truncation makes shorter than that may delay the start of the
+entry after it by up to the prefetch time; times stay absolute, so nothing drifts (a weakness
+against the standard, which has no such delay).
+
+Config change and starts (per gate, as the selector's list config and cycle timer):
+
+* A write of ``PSG_CTRL`` with ``CONFIG_CHANGE`` and ``GATE_ENABLE`` set, while not
+  ConfigPending, sets ConfigPending and asks the shared resolver for ConfigChangeTime from the
+  administrative base time and cycle time (``CCT = ADMIN_BASE`` when it is at or after ``N``,
+  else the first ``ADMIN_BASE + k x ADMIN_CYCLE`` at or after ``N``; ``N`` = the time at the
+  start of the resolution plus ``VG_PSFP_GCL_LEAD_NS``, 8,192 ns). While ConfigPending the
+  administrative list and parameters are read-only (PSLVERR on a write), so no copy of them is
+  kept. ConfigChangeError (``CFG_CHANGE_ERR``, sticky) is set when the base time is before the
+  time of the resolution while the operational list runs.
+* When CCT is known and the gate does not run: a start job places entry 0 of the
+  administrative list at CCT; the gate shows its administrative state until then. When it runs:
+  the prefetched entry is discarded and fetched again, so the rule above applies from the
+  current entry on.
+* ``GATE_ENABLE`` rising with a valid operational list and no change pending, and a time step
+  (``tsu_time_step``) while the list runs with no change pending, restart it: the resolver
+  gives the first cycle start of the operational base time at or after ``N`` and a start job
+  places entry 0 there. A time step with a change pending resolves CCT again and stops the old
+  list until the new one starts.
+* ``GATE_ENABLE`` written 0 stops the list and cancels a pending change; the gate shows
+  ``ADMIN_STATE`` and ``ADMIN_IPV``.
+
+Resolver sharing. The gates have one resolver (``vg_gcl_resolve``) for all of them and both
+uses (ConfigChangeTime and restart), taken by the lowest gate with a request when it is idle,
+117 cycles per resolution at most: resolutions are rare (a register write, a time step) and
+never on a frame path, and ``N`` is taken when the resolution starts, so waiting in the queue
+does not make the result late. The selector keeps its two (ConfigChangeTime in the list config
+and restart in the cycle timer), which may run in the same cycle.
+
+Query and charge (``VG_PSFP_GATE_LAT`` cycles, a register per cycle):
+
+* ``gq``: the answer is the gate's state at the query: the current entry's state and IPV while
+  the list runs, else ``ADMIN_STATE`` and ``ADMIN_IPV``; ``ga_open`` is that state ANDed with
+  neither closed state set; ``ga_intv`` is the interval tag. A query whose gate state is closed
+  sets CLOSED_INV_RX when ``INV_RX_EN`` (GateClosedDueToInvalidRxEnable) is set.
+* ``gc``: when ``gc_intv`` is the current tag and the current entry has an octet limit,
+  ``gc_ok = used + gc_len <= OCT_MAX``, and the octets are charged when it fits; otherwise
+  ``gc_ok`` = 1 and nothing is charged (no limit, or the frame's interval has already ended:
+  the limit of an interval applies to the frames that started in it and end in it). A charge
+  that does not fit sets CLOSED_OCT when ``OCT_EX_EN`` (GateClosedDueToOctetsExceededEnable)
+  is set.
+* The closed states hold until software clears them (``PSG_STATUS``, W1C); a gate with one of
+  them answers closed. ``gt_irq_closed`` pulses when either state of any gate goes from 0 to 1.
+* A query and a charge of the same gate in one cycle both see the registers of that cycle.
+
+Stream gates, power
+-------------------
+
+``vg_psfp_gates`` runs on the classifier's gated core clock (``clk``) except one toggle flop on
+``clk_aon`` that toggles on every ``tsu_time_step`` (a step pulse must not be missed while the
+clock is closed); the gated side compares it with its own copy, so no run mask is needed.
+
+* ``gt_idle`` (registered): no prefetch, start or resolution requested or running, no query or
+  charge in its pipeline, no register access, no time step unseen and no armed entry whose
+  start the time has reached.
+* ``gt_wake`` (combinational, from the ungated time bus ``tsu_time_*`` and registers that hold
+  while the clock is closed): an armed prefetched entry of a running or starting gate whose
+  start time the time bus has reached, or a time step unseen while a gate is enabled. So
+  RXCLS_CORE opens at every list entry change for a few cycles (take, prefetch), and the gate
+  state is late by the wake latency of the power page only while the clock was closed: no frame
+  is being decided then (a frame opens the clock through RXMAC, before its first word). pwr
+  ORs ``gt_wake`` (through ``vg_psfp``, port ``psf_gate_wake``) into the wake terms of
+  RXCLS_CORE.
+
+Stream gate registers (psfp window, 0x800..0xFFF)
+-------------------------------------------------
+
+See ``doc/registers.rst``, "psfp window, stream gates". Per gate ``g`` a block of 0x80 bytes at
+``0x800 + 0x80 g``; the list staging, write and read-back registers at 0xC00. List writes and
+read-backs go through the one RAM port: the access is answered when the word is written or
+read, at most 8 cycles after the request (one job in flight, the access, the answer).
+
+Shared list modules
+-------------------
+
+==================  ===========================================================================
+module / include    what is shared (``rtl/common``, ``rtl/include``)
+==================  ===========================================================================
+vg_gcl_time.vh      time functions: ``nadd`` (normalizing add of a duration), ``tge`` (time
+                    compare), ``tdiff`` (saturated difference)
+vg_gcl_resolve      base-time resolution without a divide (first ``base + k x cycle`` at or after
+                    now plus a lead); parameter ``LEAD_NS``
+vg_gcl_next         the config-change rule of the next cycle start (``S + OCT``, its limit
+                    ``S + OCT + OCTE``, the choice of CCT), two registered steps and a select
+==================  ===========================================================================
+
+The transmission selector's list config, cycle timer and the stream gates use these. Not
+shared: the selector's list prefetch (two bank halves, entry pairs, an eight-place queue that
+runs a cycle ahead for entries down to one core cycle) and the gates' prefetch (one next entry
+per gate, one RAM for all gates, entries of at least 256 ns) are different machines for
+different entry rates; sharing one would cost the selector its throughput or the gates a queue
+per gate.

@@ -254,6 +254,45 @@ longer (frames under 64 octets are in ``RX_UNDERSIZE``/``RX_FRAGMENTS``); n = 16
 stored in class c, n = 24 + c their octets, n = 32 + c frames of class c tail-dropped (rxc); n
 = 40 + c good PFC frames received with the enable bit of class c set.
 
+Per stream filter counters (pipe ``PSF``)
+-----------------------------------------
+
+The psfp unit's record (``psf_st_valid``, ``psf_st_filter[4:0]``, ``psf_st_flags[7:0]``,
+``VG_STP_*``; interface page, "Stream filtering and policing") feeds a part of its own,
+``vg_stats_psf``: one source FIFO (``VG_SST_SRC_DEPTH`` words, each with its arrival epoch), a
+decoder, and one counter pipe per 16 stream filters (``PSF0`` for filters 0..15, ``PSF1`` for
+16..31; the gateway has both, the sensor port ``PSF0`` only). Each pipe is an emitter
+(``vg_stats_emit``, 8-slot masks) and a read-modify-write pipeline (``vg_stats_rmw``, 128
+counters: filter ``f mod 16`` at counters ``8 (f mod 16)`` to ``8 (f mod 16) + 5``) over its
+live and snapshot RAMs (``fakeregfile_128x64`` each). The emitter's mask entry carries the
+counter base of the filter (``8 (f mod 16)``), ORed with the slot number at issue.
+
+Decoder: counter 0 (MatchingFramesCount) when MATCH, 1 (PassingFramesCount) when PASS, 2
+(NotPassingFramesCount) when GATE_DROP, 3 (PassingSDUCount) when SDU_PASS, 4
+(NotPassingSDUCount) when SDU_DROP, 5 (REDFramesCount) when RED; each adds 1. A record has at
+most four of them (MATCH, SDU_PASS, PASS, RED: a frame that passed the size check and the gate
+and was then discarded red).
+
+Worst rate. Records come one per cycle at most. Each frame context (express, preemptable) ends
+at most one frame per minimum frame on the line (84 octets, 10.5 core cycles at 25G), and the
+two contexts' end decisions may fall in consecutive cycles, so a burst is two records in two
+cycles and at most ``n + 1`` records arrive in any ``n x 10.5`` cycles: up to 8 updates in two
+cycles, 4 updates per 10.5 cycles sustained, even when every record names filters of one
+pipe. A pipe issues one update per cycle (a software access takes at most one cycle in 12), so
+it is busy less than half the time, and the two records of a burst wait in the source FIFO and
+the mask FIFO (4 entries) for at most 8 cycles. No record is lost at this rate; a record that
+finds the source FIFO full is counted as lost (``STATS_OVF_COUNT``, ``STATUS.OVERFLOW``) like
+any other source's. These are design values from the rules above; no make target measures them.
+
+Snapshot, clear and init: as for the other pipes. The PSF source FIFO tags records with the
+same arrival epoch, the PSF decoder and each PSF pipe move epochs by the rule of "Snapshot",
+and ``SNAP_DONE`` waits for the PSF sweeps too; ``STATS_CMD.CLEAR`` and the init sweep after a
+datapath reset clear the PSF counters (128 per pipe; the init sweep of a PSF pipe takes 128
+cycles without traffic, so ``INIT_DONE`` comes 128 cycles after the reset instead of 64).
+``stats_idle`` includes the PSF part (FIFO, masks, pipes). The register window 0xD000 is a
+second window of ``vg_stats_regs``, with its own request and answer (``rb_req_stats_psf``,
+``stats_psf_rb_*``) and the controls of window 0xB000 (``STATS_CTRL``, ``STATS_WR_HI``).
+
 Clock gating
 ------------
 

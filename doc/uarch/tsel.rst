@@ -111,8 +111,10 @@ vg_tsel_ctxq        per read context: classes and octets of the frames granted a
 vg_tsel_gcl_mem     the two list banks (two ``vg_ram_sp`` halves each) and their port arbitration
 vg_tsel_gcl_cfg     list-config state machine: ConfigChange, end-offset pass, ConfigChangeTime,
                     operational copies, bank swap
-vg_tsel_resolve     sequential resolution of a base time in the past (no divide operator)
-vg_tsel_gcl_cyc     cycle timer: cycle start times, time compares, cycle boundary
+vg_gcl_resolve      sequential resolution of a base time in the past (no divide operator;
+                    shared, ``rtl/common``, parameter ``LEAD_NS``)
+vg_tsel_gcl_cyc     cycle timer: cycle start times, time compares, cycle boundary; the next
+                    start rule through the shared ``vg_gcl_next``
 vg_tsel_gcl_exec    list execute: entry prefetch (two entries per read), entry queue, current
                     entry, gate states, hold
 vg_tsel_gb          guard band, all classes in parallel
@@ -210,7 +212,7 @@ States ``CFG_IDLE``, ``CFG_PASS`` (end-offset pass and resolution), ``CFG_PENDIN
   offsets of the last and of the first Set-And-Hold-MAC entry), taken from each entry as it is
   captured (a select per class, no extra port access). They are operational
   copies like the list length: captured per change, taken at the switch.
-* Resolution (``vg_tsel_resolve``): with ``N`` the registered time when the request was taken
+* Resolution (``vg_gcl_resolve``, shared with the stream gates): with ``N`` the registered time when the request was taken
   plus ``VG_TSEL_LEAD_NS`` (8192 ns, which covers the pass of 256 entries, the resolution and
   the prefetch of the new list), ConfigChangeTime = ``ADMIN_BASE`` when ``ADMIN_BASE >= N``,
   else the first ``ADMIN_BASE + k * ADMIN_CYCLE_TIME`` at or after ``N``. ConfigChangeError is
@@ -241,7 +243,8 @@ remainder steps (each a subtract whose borrow selects); one state that precomput
 forms its three candidates ``2a + {0, rs} - {0, T, 2T}`` as one add each, in parallel, and
 keeps the largest non-negative one; 30 remainder steps for ``rn``; ``a + rn``; its reduction
 by ``T``; ``T - r``; and the normalizing add ``N + (T - r)``. The normalizing add of a
-duration (``nadd`` in ``rtl/include/vg_tsel_time.vh``, shared with the cycle timer) forms the
+duration (``nadd`` in ``rtl/include/vg_gcl_time.vh``, shared with the cycle timer, the
+next-start rule and the stream gates) forms the
 sum and the sum minus 10^9 in parallel from the operands and selects by the sign of the
 second. Done comes 4 cycles after the request when ``ADMIN_BASE >= N`` and 117 cycles after it
 otherwise.
@@ -260,7 +263,9 @@ with cycle time ``OCT`` and extension ``OCTE``): ``next = CCT`` when a change is
 inside the current cycle truncates it; one that falls within ``OCTE`` after its end extends it.
 In an extended cycle the list is cut at ``OCT`` as in every cycle, and the gate states of the
 entry in effect at ``OCT`` hold until ConfigChangeTime. The computation takes three cycles
-(two normalizing adds and a compare, ``CTA`` steps), so cycles must be at least
+(two normalizing adds and a compare, ``CTA`` steps, in the shared module ``vg_gcl_next``
+that the stream gates use as well, ``doc/uarch/psfp.rst``, "Shared list modules"; the steps
+and their registers are the same as before the move), so cycles must be at least
 ``VG_TSEL_MIN_CYCLE_NS`` (128 ns) long (the register refuses shorter ones).
 
 Jobs: after every cycle boundary ``s_nxt2_q`` is computed from the new ``s_nxt_q``. When
@@ -795,7 +800,7 @@ Earlier timing at 390.625 MHz (``make synth``, slow corner before placement; run
 the changes of this page, not repeated on it): the base-time resolution failed, ``t_q`` into
 ``res_sec`` at -333.4 ps on the sensor port and -314.8 ps on the gateway, and is now spread
 over more states (section "List config state machine"); a Yosys and OpenSTA run of
-``vg_tsel_resolve`` alone with the ASAP7 slow-corner Liberty (outside the repository, no
+``vg_tsel_resolve`` (now ``vg_gcl_resolve``) alone with the ASAP7 slow-corner Liberty (outside the repository, no
 clock tree, no wires) gave -272.7 ps before the change and +279.0 ps after it. The path of the
 selector class (``tsel_X_class``) into txq's read contexts had +828.2 ps (sensor port) and
 +721.9 ps (gateway), above the +150 ps margin, and is not pipelined, so the cut-through latency

@@ -8,3 +8,5 @@ rtl/common/vg_skid_buf.v
 rtl/common/vg_ram_sp.v
 rtl/common/vg_ram_1r1w.v
 rtl/common/vg_clk_gate.v
+rtl/common/vg_gcl_resolve.v
+rtl/common/vg_gcl_next.v

@@ -291,6 +291,65 @@ localparam integer VG_STATS_CMD_CLEAR = 1;
 localparam integer VG_STATS_STATUS_SNAP_DONE = 0;
 localparam integer VG_STATS_STATUS_CLEAR_BUSY = 2;
 localparam integer VG_STATS_STATUS_INIT_DONE = 4; // counters cleared after the datapath reset
+// STATS window 0xD000, per stream filter counters (doc/uarch/stats.rst, pipe PSF): counter k
+// of stream filter f at 0x40 * f + 8 * k (low word), + 4 (high word).
+localparam [11:0]  VG_STATS_PSF_STRIDE = 12'h040; // bytes per stream filter
+localparam integer VG_SC_PSF_MATCH     = 0; // MatchingFramesCount
+localparam integer VG_SC_PSF_PASS      = 1; // PassingFramesCount
+localparam integer VG_SC_PSF_NOT_PASS  = 2; // NotPassingFramesCount
+localparam integer VG_SC_PSF_SDU_PASS  = 3; // PassingSDUCount
+localparam integer VG_SC_PSF_SDU_DROP  = 4; // NotPassingSDUCount
+localparam integer VG_SC_PSF_RED       = 5; // REDFramesCount
+// PSFP window 0xC000, stream gates (0x800..0xFFF, doc/uarch/psfp.rst): gate g at
+// VG_PSG_BASE + VG_PSG_STRIDE * g + offset.
+localparam [11:0]  VG_PSG_BASE         = 12'h800;
+localparam [11:0]  VG_PSG_STRIDE       = 12'h080;
+localparam [11:0]  VG_PSG_CTRL         = 12'h000; // [0] enable [1] config change [4] admin state
+                                                  // [5] admin IPV valid [10:8] admin IPV
+                                                  // [12] invalid-RX enable [13] octets enable
+localparam [11:0]  VG_PSG_STATUS       = 12'h004; // [0] state [1] open [2] IPV valid [6:4] IPV
+                                                  // [16] closed invalid RX [17] closed octets
+                                                  // [20] pending [21] CCT valid [22] running
+                                                  // [23] oper valid [24] config change error
+localparam [11:0]  VG_PSG_ADMIN_LEN    = 12'h008;
+localparam [11:0]  VG_PSG_ADMIN_BASE_NS = 12'h00c;
+localparam [11:0]  VG_PSG_ADMIN_BASE_S_LO = 12'h010;
+localparam [11:0]  VG_PSG_ADMIN_BASE_S_HI = 12'h014;
+localparam [11:0]  VG_PSG_ADMIN_CYCLE  = 12'h018;
+localparam [11:0]  VG_PSG_ADMIN_CYC_EXT = 12'h01c;
+localparam [11:0]  VG_PSG_OPER_LEN     = 12'h020;
+localparam [11:0]  VG_PSG_OPER_BASE_NS = 12'h024;
+localparam [11:0]  VG_PSG_OPER_BASE_S_LO = 12'h028;
+localparam [11:0]  VG_PSG_OPER_BASE_S_HI = 12'h02c;
+localparam [11:0]  VG_PSG_OPER_CYCLE   = 12'h030;
+localparam [11:0]  VG_PSG_OPER_CYC_EXT = 12'h034;
+localparam [11:0]  VG_PSG_CCT_NS       = 12'h038;
+localparam [11:0]  VG_PSG_CCT_S_LO     = 12'h03c;
+localparam [11:0]  VG_PSG_CCT_S_HI     = 12'h040;
+localparam [11:0]  VG_PSG_INFO         = 12'hc00; // [3:0] gates, [12:8] list entries
+localparam [11:0]  VG_PSG_ENT_CTRL     = 12'hc04; // [0] state [1] IPV valid [4:2] IPV [5] oct valid
+localparam [11:0]  VG_PSG_ENT_INTERVAL = 12'hc08;
+localparam [11:0]  VG_PSG_ENT_OCTMAX   = 12'hc0c;
+localparam [11:0]  VG_PSG_ENT_WR       = 12'hc10; // [3:0] entry [10:8] gate
+localparam [11:0]  VG_PSG_ENT_RD       = 12'hc14; // [3:0] entry [10:8] gate [16] bank
+localparam [11:0]  VG_PSG_RD_CTRL      = 12'hc18;
+localparam [11:0]  VG_PSG_RD_INTERVAL  = 12'hc1c;
+localparam [11:0]  VG_PSG_RD_OCTMAX    = 12'hc20;
+localparam integer VG_PSG_CTRL_EN      = 0;
+localparam integer VG_PSG_CTRL_CHANGE  = 1;
+localparam integer VG_PSG_CTRL_STATE   = 4;
+localparam integer VG_PSG_CTRL_IPV_V   = 5;
+localparam integer VG_PSG_CTRL_IPV_LSB = 8;
+localparam integer VG_PSG_CTRL_INV_EN  = 12;
+localparam integer VG_PSG_CTRL_OCT_EN  = 13;
+localparam integer VG_PSG_ST_CLOSED_INV = 16;
+localparam integer VG_PSG_ST_CLOSED_OCT = 17;
+localparam integer VG_PSG_ST_PENDING   = 20;
+localparam integer VG_PSG_ST_CCT_VALID = 21;
+localparam integer VG_PSG_ST_RUNNING   = 22;
+localparam integer VG_PSG_ST_OPER_VALID = 23;
+localparam integer VG_PSG_ST_CFG_ERR   = 24;
+localparam integer VG_PSG_RD_BANK      = 16; // in PSG_ENT_RD: 1 operational list
 // TX pipe A counters.
 localparam integer VG_SC_TX_FRAMES      = 0;
 localparam integer VG_SC_TX_OCTETS      = 1;

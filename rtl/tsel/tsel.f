@@ -1,6 +1,5 @@
 rtl/tsel/vg_tsel_regs.v
 rtl/tsel/vg_tsel_gcl_mem.v
-rtl/tsel/vg_tsel_resolve.v
 rtl/tsel/vg_tsel_gcl_cfg.v
 rtl/tsel/vg_tsel_gcl_cyc.v
 rtl/tsel/vg_tsel_gcl_exec.v

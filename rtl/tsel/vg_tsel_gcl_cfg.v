@@ -3,7 +3,7 @@
 // Function: a ConfigChange (cfg_change with GATE_ENABLE, not pending) sets ConfigPending,
 // captures the administrative parameters and starts in parallel the end-offset pass over the
 // administrative bank (end and start offset of every entry, effective length cut at the cycle
-// time) and the resolution of ConfigChangeTime (vg_tsel_resolve). cct_valid when both are done.
+// time) and the resolution of ConfigChangeTime (vg_gcl_resolve). cct_valid when both are done.
 // At the switch (sw_cfg from the cycle timer) the operational copies take the captured values,
 // the banks swap roles and ConfigPending clears. GATE_ENABLE low cancels a pending change; a
 // time step while pending resolves ConfigChangeTime again. The pass also summarizes per class
@@ -225,7 +225,9 @@ module vg_tsel_gcl_cfg #(
   reg         res_ok_q;  // resolution done for the pending change
   wire        res_start = accept || (pending && time_step);
 
-  vg_tsel_resolve u_resolve (
+  vg_gcl_resolve #(
+    .LEAD_NS({2'b00, VG_TSEL_LEAD_NS})
+  ) u_resolve (
     .clk     (clk),
     .rst_n   (rst_n),
     .start   (res_start),

@@ -4,9 +4,10 @@
 // (and whether it switches to the new list) and the start after it; computes every cycle the
 // saturated differences of the registered time to them (compare stage) and raises at_b when
 // the time reaches the next start. Next starts follow the standard's rule (next = CCT when a
-// change is pending and CCT <= S + OCT + OCTE, else S + OCT), computed in three steps (CTA).
+// change is pending and CCT <= S + OCT + OCTE, else S + OCT), computed in three steps (CTA,
+// vg_gcl_next).
 // Starts the schedule at ConfigChangeTime, restarts it from the operational base time on gate
-// enable or a time step (vg_tsel_resolve), and stops it when the gate is disabled.
+// enable or a time step (vg_gcl_resolve), and stops it when the gate is disabled.
 // Latency: time bus to time_q one edge; time_q to the compare registers one edge; at_b,
 // e_use and tb_use are combinational from those registers.
 // Outputs to list execute: at_b (one cycle), e_use (elapsed ns in the current cycle), e_new
@@ -50,7 +51,7 @@ module vg_tsel_gcl_cyc (
   output reg         flush_all
 );
   `include "vg_tsel_impl.vh"
-  `include "vg_tsel_time.vh"
+  `include "vg_gcl_time.vh"
 
   localparam [30:0] DT_MAX = {VG_TSEL_DT_W{1'b1}};
   // CTA job steps.
@@ -60,38 +61,6 @@ module vg_tsel_gcl_cyc (
   localparam [1:0] J_SEL = 2'd3;  // next = CCT or sA
 
 
-  // a - b in ns, saturated to 0 below and to 2^31 - 1 above.
-  function [30:0] tdiff;
-    input [47:0] a_sec;
-    input [29:0] a_ns;
-    input [47:0] b_sec;
-    input [29:0] b_ns;
-    reg [47:0] sd;
-    reg [32:0] nd;
-    reg [32:0] r;
-    begin
-      sd = a_sec - b_sec;
-      nd = {3'b000, a_ns} - {3'b000, b_ns};
-      if (sd[47]) begin
-        r = 33'd0;
-      end else if (sd == 48'd0) begin
-        r = nd;
-      end else if (sd == 48'd1) begin
-        r = nd + {2'b00, VG_TSEL_NS_PER_S};
-      end else if (sd == 48'd2) begin
-        r = nd + {1'b0, VG_TSEL_NS_PER_S, 1'b0};
-      end else begin
-        r = {2'b00, DT_MAX};
-      end
-      if (r[32]) begin
-        tdiff = 31'd0;
-      end else if (r[31]) begin
-        tdiff = DT_MAX;
-      end else begin
-        tdiff = r[30:0];
-      end
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Time register and compare stage
@@ -180,7 +149,9 @@ module vg_tsel_gcl_cyc (
     end
   end
 
-  vg_tsel_resolve u_restart (
+  vg_gcl_resolve #(
+    .LEAD_NS({2'b00, VG_TSEL_LEAD_NS})
+  ) u_restart (
     .clk     (clk),
     .rst_n   (rst_n),
     .start   (restart),
@@ -229,31 +200,40 @@ module vg_tsel_gcl_cyc (
   // ---------------------------------------------------------------------------------------
   // CTA jobs: next start from the current one (J_NXT) and the start after the next (J_NXT2)
   // ---------------------------------------------------------------------------------------
-  reg [1:0] j_st_q;
-  reg j_nxt_q;  // the job in progress computes s_nxt (else s_nxt2)
-  reg req_nxt_q;
-  reg req_nxt2_q;
-  reg [47:0] j_sec_q;
-  reg [29:0] j_ns_q;  // sA
-  reg [47:0] l_sec_q;
-  reg [29:0] l_ns_q;  // lim
-  reg [29:0] j_ext_q;
-  reg j_pend_q;  // the pending change may take this start
+  reg  [ 1:0] j_st_q;
+  reg         j_nxt_q;  // the job in progress computes s_nxt (else s_nxt2)
+  reg         req_nxt_q;
+  reg         req_nxt2_q;
 
   // Job inputs: base start and the list that governs the cycle starting there.
-  wire pick_nxt = req_nxt_q;
+  wire        pick_nxt = req_nxt_q;
   wire [47:0] jb_sec = pick_nxt ? s_cur_sec_q : s_nxt_sec_q;
   wire [29:0] jb_ns = pick_nxt ? s_cur_ns_q : s_nxt_ns_q;
-  wire jb_new = !pick_nxt && nxt_cfg;  // the cycle at the base is the new list's
+  wire        jb_new = !pick_nxt && nxt_cfg;  // the cycle at the base is the new list's
   wire [29:0] jb_oct = jb_new ? pend_cycle : oper_cycle;
   wire [29:0] jb_octe = jb_new ? pend_ext : oper_ext;
-  wire j_go = (j_st_q == J_IDLE) && (req_nxt_q || (req_nxt2_q && nxt_valid_q));
-  wire [77:0] j_add_w = nadd(jb_sec, jb_ns, jb_oct);
-  wire [77:0] j_ext_w = nadd(j_sec_q, j_ns_q, j_ext_q);
-  wire cct_le_lim = (cct_sec < l_sec_q) || ((cct_sec == l_sec_q) && (cct_ns <= l_ns_q));
-  wire j_use_cct = j_pend_q && cct_valid && cct_le_lim;
-  wire [47:0] j_res_sec = j_use_cct ? cct_sec : j_sec_q;
-  wire [29:0] j_res_ns = j_use_cct ? cct_ns : j_ns_q;
+  wire        j_go = (j_st_q == J_IDLE) && (req_nxt_q || (req_nxt2_q && nxt_valid_q));
+  wire        j_use_cct;
+  wire [47:0] j_res_sec;
+  wire [29:0] j_res_ns;
+
+  // sA = B + OCT at j_go, lim = sA + OCTE in J_ADD, the choice of CCT from J_EXT on.
+  vg_gcl_next u_next (
+    .clk      (clk),
+    .ld       (j_go),
+    .step     (j_st_q == J_ADD),
+    .base_sec (jb_sec),
+    .base_ns  (jb_ns),
+    .oct      (jb_oct),
+    .octe     (jb_octe),
+    .pend_ok  (!jb_new),
+    .cct_valid(cct_valid),
+    .cct_sec  (cct_sec),
+    .cct_ns   (cct_ns),
+    .use_cct  (j_use_cct),
+    .res_sec  (j_res_sec),
+    .res_ns   (j_res_ns)
+  );
   // A boundary during a job moves its base: the job is dropped and asked for again.
   wire j_abort = at_b && (j_st_q != J_IDLE);
   wire j_end = (j_st_q == J_SEL) && !at_b;
@@ -277,14 +257,7 @@ module vg_tsel_gcl_cyc (
 
   always @(posedge clk) begin
     if (j_go) begin
-      j_nxt_q  <= pick_nxt;
-      j_sec_q  <= j_add_w[77:30];
-      j_ns_q   <= j_add_w[29:0];
-      j_ext_q  <= jb_octe;
-      j_pend_q <= !jb_new;
-    end else if (j_st_q == J_ADD) begin
-      l_sec_q <= j_ext_w[77:30];
-      l_ns_q  <= j_ext_w[29:0];
+      j_nxt_q <= pick_nxt;
     end
   end
 

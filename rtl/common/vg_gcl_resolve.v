@@ -1,6 +1,6 @@
-// vg_tsel_resolve: first cycle start of a schedule at or after a time, without a divide.
+// vg_gcl_resolve: first cycle start of a schedule at or after a time, without a divide.
 //
-// Function: on start, with N = now + VG_TSEL_LEAD_NS: result = base when base >= N, else the
+// Function: on start, with N = now + LEAD_NS: result = base when base >= N, else the
 // first base + k * cycle at or after N. The remainder r = (N - base) mod cycle is built
 // bit-serially over the mixed seconds/nanoseconds difference (Ds seconds, Dn ns):
 // rs = Ds mod cycle (48 steps), a = rs * 10^9 mod cycle (30 steps over the bits of 10^9),
@@ -11,7 +11,9 @@
 // Latency: done pulses 4 cycles after start when base >= N, else 117 cycles after it;
 // result and past hold until the next start. A start while busy restarts.
 // Handshakes: start one cycle; done one cycle.
-module vg_tsel_resolve (
+module vg_gcl_resolve #(
+  parameter integer LEAD_NS = 8192  // lead of the result over now, ns, 1 to 999999999
+) (
   // Clock and reset
   input  wire        clk,
   input  wire        rst_n,
@@ -29,8 +31,15 @@ module vg_tsel_resolve (
   output reg  [29:0] res_ns,
   output reg         past
 );
-  `include "vg_tsel_impl.vh"
-  `include "vg_tsel_time.vh"
+  `include "vg_gcl_time.vh"
+
+  generate
+    if (LEAD_NS < 1 || LEAD_NS > 999999999) begin : g_check_lead
+      vg_param_error_gcl_resolve_lead_ns u_param_error ();
+    end
+  endgenerate
+
+  localparam [29:0] LEAD = LEAD_NS[29:0];
 
   // States.
   localparam [3:0] ST_IDLE = 4'd0;
@@ -98,13 +107,13 @@ module vg_tsel_resolve (
   wire [32:0] r_red = a_q + mt1_q;
   wire [32:0] r_fin = r_red[32] ? a_q : r_red;
   // Raw differences (ST_DIFF) and their borrow correction (ST_BRW).
-  wire        b_ge_n = (b_sec_q > n_sec_q) || ((b_sec_q == n_sec_q) && (b_ns_q >= n_ns_q));
+  wire        b_ge_n = tge(b_sec_q, b_ns_q, n_sec_q, n_ns_q);
   wire [30:0] dn_raw = {1'b0, n_ns_q} - {1'b0, b_ns_q};
   wire [47:0] ds_raw = n_sec_q - b_sec_q;
   wire        borrow = dn_q[30];
   wire [30:0] dn_fix = dn_q + {1'b0, BILLION};
   wire [47:0] ds_fix = ds_q - 48'd1;
-  wire [77:0] n_w = nadd(now_sec_q, now_ns_q, VG_TSEL_LEAD_NS);
+  wire [77:0] n_w = nadd(now_sec_q, now_ns_q, LEAD);
   wire [77:0] fin_w = nadd(n_sec_q, n_ns_q, add_q);
 
   always @(posedge clk or negedge rst_n) begin
