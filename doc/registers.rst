@@ -621,7 +621,8 @@ offset         name             acc   lock   reset  fields
                                                     runs), [3] OVERFLOW (sticky, W1C: an event
                                                     was lost), [4] INIT_DONE (0 from a datapath
                                                     reset until the init sweep has cleared every
-                                                    counter, 64 core cycles without traffic;
+                                                    counter, 64 core cycles without traffic,
+                                                    128 on the gateway (its PSF pipes);
                                                     the reset column is the value after it)
 0x00C          STATS_OVF_COUNT  RC           0      [31:0] events lost
 0x010          STATS_WR_HI      RW           0      [31:0] high word written with the next counter

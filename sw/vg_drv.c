@@ -179,3 +179,97 @@ void vg_pwr_wake(const struct vg_dev *d)
 {
   wr(d, REG(VG_WIN_GLB, VG_GLB_PWR_WAKE), 1u);
 }
+
+/* Stream gates. Gate g's block and the list registers are in the psfp window. */
+#define PSG(g, off) REG(VG_WIN_PSFP, VG_PSG_BASE + VG_PSG_STRIDE * (g) + (off))
+#define PSGL(off) REG(VG_WIN_PSFP, (off))
+
+static int gate_count(const struct vg_dev *d)
+{
+  return (int)(rd(d, PSGL(VG_PSG_INFO)) & 0xFu);
+}
+
+int vg_gate_config(const struct vg_dev *d, unsigned g, const struct vg_gate_sched *s,
+                   unsigned admin_open, int admin_ipv, unsigned inv_rx_en, unsigned oct_en)
+{
+  uint32_t ctrl;
+  unsigned e;
+
+  if ((int)g >= gate_count(d)) {
+    return -1;
+  }
+  if ((vg_gate_status(d, g) >> VG_PSG_ST_PENDING) & 1u) {
+    return -1;
+  }
+  /* Each entry through the staging registers, committed whole by PSG_ENT_WR. */
+  for (e = 0; e < s->len; e++) {
+    const struct vg_gate_entry *x = &s->list[e];
+    uint32_t c = (x->open ? 1u : 0u);
+
+    if (x->ipv >= 0) {
+      c |= 2u | (((uint32_t)x->ipv & 7u) << 2);
+    }
+    if (x->octet_max >= 0) {
+      c |= 0x20u;
+    }
+    wr(d, PSGL(VG_PSG_ENT_CTRL), c);
+    wr(d, PSGL(VG_PSG_ENT_INTERVAL), x->interval_ns);
+    wr(d, PSGL(VG_PSG_ENT_OCTMAX), (x->octet_max >= 0) ? (uint32_t)x->octet_max : 0u);
+    wr(d, PSGL(VG_PSG_ENT_WR), (g << 8) | e);
+  }
+  wr(d, PSG(g, VG_PSG_ADMIN_LEN), s->len);
+  wr(d, PSG(g, VG_PSG_ADMIN_BASE_NS), s->base_ns);
+  wr(d, PSG(g, VG_PSG_ADMIN_BASE_S_LO), (uint32_t)s->base_sec);
+  wr(d, PSG(g, VG_PSG_ADMIN_BASE_S_HI), (uint32_t)(s->base_sec >> 32) & 0xFFFFu);
+  wr(d, PSG(g, VG_PSG_ADMIN_CYCLE), s->cycle_ns);
+  wr(d, PSG(g, VG_PSG_ADMIN_CYC_EXT), s->ext_ns);
+  ctrl = (1u << VG_PSG_CTRL_EN) | (1u << VG_PSG_CTRL_CHANGE) |
+         ((admin_open ? 1u : 0u) << VG_PSG_CTRL_STATE) |
+         ((inv_rx_en ? 1u : 0u) << VG_PSG_CTRL_INV_EN) | ((oct_en ? 1u : 0u) << VG_PSG_CTRL_OCT_EN);
+  if (admin_ipv >= 0) {
+    ctrl |= (1u << VG_PSG_CTRL_IPV_V) | (((uint32_t)admin_ipv & 7u) << VG_PSG_CTRL_IPV_LSB);
+  }
+  wr(d, PSG(g, VG_PSG_CTRL), ctrl);
+  /* The list registers answer with PSLVERR on a refused write; the driver sees it only as the
+   * change not becoming pending. */
+  return ((vg_gate_status(d, g) >> VG_PSG_ST_PENDING) & 1u) ? 0 : -1;
+}
+
+void vg_gate_disable(const struct vg_dev *d, unsigned g)
+{
+  uint32_t ctrl = rd(d, PSG(g, VG_PSG_CTRL));
+
+  wr(d, PSG(g, VG_PSG_CTRL), ctrl & ~((1u << VG_PSG_CTRL_EN) | (1u << VG_PSG_CTRL_CHANGE)));
+}
+
+uint32_t vg_gate_status(const struct vg_dev *d, unsigned g)
+{
+  return rd(d, PSG(g, VG_PSG_STATUS));
+}
+
+void vg_gate_reopen(const struct vg_dev *d, unsigned g)
+{
+  wr(d, PSG(g, VG_PSG_STATUS), (1u << VG_PSG_ST_CLOSED_INV) | (1u << VG_PSG_ST_CLOSED_OCT));
+}
+
+void vg_gate_read_entry(const struct vg_dev *d, unsigned g, unsigned e, unsigned oper,
+                        struct vg_gate_entry *out)
+{
+  uint32_t c;
+
+  wr(d, PSGL(VG_PSG_ENT_RD), (g << 8) | e | ((oper ? 1u : 0u) << VG_PSG_RD_BANK));
+  c = rd(d, PSGL(VG_PSG_RD_CTRL));
+  out->open = c & 1u;
+  out->ipv = (c & 2u) ? (int)((c >> 2) & 7u) : -1;
+  out->interval_ns = rd(d, PSGL(VG_PSG_RD_INTERVAL));
+  out->octet_max = (c & 0x20u) ? (int32_t)rd(d, PSGL(VG_PSG_RD_OCTMAX)) : -1;
+}
+
+uint64_t vg_psf_stats_read(const struct vg_dev *d, unsigned f, unsigned k)
+{
+  uint32_t a = REG(VG_WIN_STATS_PSF, VG_STATS_PSF_STRIDE * f + 8u * k);
+  uint32_t lo = rd(d, a);
+  uint32_t hi = rd(d, a + 4u);
+
+  return ((uint64_t)hi << 32) | lo;
+}

@@ -70,4 +70,42 @@ unsigned vg_pwr_quiesce_state(const struct vg_dev *d, unsigned *deny_reason);
 /* A wake event by software (PWR_WAKE): raises wake while quiesced, denies a drain. */
 void vg_pwr_wake(const struct vg_dev *d);
 
+/* Stream gates of per-stream filtering and policing (psfp window 0xC800; psfp page, "Stream
+ * gates"). A list entry: gate state (1 open), IPV (ipv < 0: null), TimeInterval in ns (256 to
+ * 999999999) and IntervalOctetMax (octet_max < 0: none; at most 2^28 - 1). */
+struct vg_gate_entry {
+  unsigned open;
+  int ipv;
+  uint32_t interval_ns;
+  int32_t octet_max;
+};
+/* A gate's administrative schedule: list, base time, cycle time and extension. */
+struct vg_gate_sched {
+  const struct vg_gate_entry *list;
+  unsigned len;       /* 1 to PSFP_GCL_ENTRIES */
+  uint64_t base_sec;  /* 48 bits */
+  uint32_t base_ns;   /* below 10^9 */
+  uint32_t cycle_ns;  /* 256 to 999999999 */
+  uint32_t ext_ns;    /* below 10^9 */
+};
+/* Write gate g's administrative list and parameters and request a config change with the gate
+ * enabled; admin_open and admin_ipv (< 0: null) are the states before the list runs, inv_rx_en
+ * and oct_en GateClosedDueToInvalidRxEnable and GateClosedDueToOctetsExceededEnable. Returns 0,
+ * or -1 if the gate is out of range, a change is pending or a write was refused. */
+int vg_gate_config(const struct vg_dev *d, unsigned g, const struct vg_gate_sched *s,
+                   unsigned admin_open, int admin_ipv, unsigned inv_rx_en, unsigned oct_en);
+/* Stop gate g's list (it then shows its administrative state). */
+void vg_gate_disable(const struct vg_dev *d, unsigned g);
+/* PSG_STATUS of gate g (VG_PSG_ST_* bits). */
+uint32_t vg_gate_status(const struct vg_dev *d, unsigned g);
+/* Clear gate g's closed-due-to-invalid-RX and closed-due-to-octets-exceeded states. */
+void vg_gate_reopen(const struct vg_dev *d, unsigned g);
+/* Read entry e of gate g's administrative (oper = 0) or operational (oper = 1) list. */
+void vg_gate_read_entry(const struct vg_dev *d, unsigned g, unsigned e, unsigned oper,
+                        struct vg_gate_entry *out);
+
+/* Per stream filter counters (statistics window 0xD000): counter k (VG_SC_PSF_*) of stream
+ * filter f, low word first (latches the high word); the snapshot bank while SNAP_SEL is set. */
+uint64_t vg_psf_stats_read(const struct vg_dev *d, unsigned f, unsigned k);
+
 #endif /* VG_DRV_H */

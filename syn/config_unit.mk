@@ -25,7 +25,7 @@ VG_PARAMS_txfr  = NUM_CLASSES
 VG_PARAMS_rxra  = HAS_25G
 VG_PARAMS_rxmac = NUM_CLASSES
 VG_PARAMS_rxcls = HOST_DW NUM_CLASSES RX_BUF_BYTES HAS_25G
-VG_PARAMS_stats = NUM_CLASSES
+VG_PARAMS_stats = NUM_CLASSES PSFP_FILTERS
 vg_sp_value = $(shell sed -n 's/^localparam integer VG_SP_$(1) *= *\([0-9]*\);.*/\1/p' \
   $(VG_ROOT)/rtl/include/vg_cfg_sensor.vh)
 VG_BUILT_WINDOWS := $(shell sed -n 's/.*[.]BUILT_WINDOWS *(\([0-9]*.h[0-9a-fA-F]*\)).*/\1/p' \

@@ -405,3 +405,20 @@ clk_out            out  gated clock
   only from the next low phase on.
 * The elaboration check of the whole design sees one latch per clock gate unless it defines
   ``VG_ASAP7``.
+
+Gate control list modules ``vg_gcl_resolve``, ``vg_gcl_next``
+--------------------------------------------------------------
+
+Shared by the transmission selector's list config and cycle timer and by the stream gates of
+psfp (psfp page, "Shared list modules"), with the time functions of
+``rtl/include/vg_gcl_time.vh`` (``nadd``, ``tge``, ``tdiff``). They are datapath helpers, not
+crossing or memory cells, and carry no bound checker of their own.
+
+* ``vg_gcl_resolve`` (parameter ``LEAD_NS``, 1 to 999,999,999): the first ``base + k x cycle``
+  at or after ``now + LEAD_NS``, without a divide (transmission selector page, "Resolution
+  without a divide"); ``start`` one cycle, ``done`` one cycle 4 or 117 cycles later, result and
+  ``past`` held until the next start.
+* ``vg_gcl_next``: the next cycle start of a list (the standard's SetCycleStartTime): ``ld``
+  loads ``S + OCT``, ``step`` (the next cycle) loads ``S + OCT + OCTE``, and from then on
+  ``res`` is ConfigChangeTime when ``pend_ok``, ``cct_valid`` and ``CCT <= S + OCT + OCTE``,
+  else ``S + OCT`` (``use_cct`` says which).

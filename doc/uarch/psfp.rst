@@ -136,7 +136,10 @@ Stream gates (``vg_psfp_gates``)
 
 References: IEEE 802.1Q, the clauses on stream gates and their state machines in "Per-stream
 filtering and policing" (stream gate instance table, stream gate control list, the
-closed-due-to-invalid-RX and closed-due-to-octets-exceeded states). The list operation and
+closed-due-to-invalid-RX and closed-due-to-octets-exceeded states). Modules
+``vg_psfp_gates`` (query, charge, closed states, power terms), ``vg_psfp_gates_eng`` (lists,
+prefetch, config change) and ``vg_psfp_gates_regs`` (sub-window), file list
+``rtl/psfp/psfp_gates.f`` (for the unit's ``psfp.f``). The list operation and
 the config change follow the same standard's scheduled-traffic list (ConfigChange,
 ConfigChangeTime, SetCycleStartTime), exactly as the transmission selector does
 (``doc/uarch/tsel.rst``, "List config state machine" and "Cycle timer"), through the shared
@@ -199,9 +202,11 @@ A start job (the first cycle of a schedule) enters at P2 with the wrap forced an
 start time. The last entry of a list, and the entry in effect at the cycle time in an
 extended cycle, hold until the next cycle start.
 
-Timing of the prefetch. A gate's next entry is written at most ``GATES`` jobs plus one
-register access after its entry change: ``8 x 4 + 4 + 2`` = 38 core cycles, 97 ns at 2.56 ns,
-on the gateway. Intervals and cycle times are therefore at least ``VG_PSFP_GCL_MIN_NS`` (256
+Timing of the prefetch. A job takes the sequencer for five cycles (P0 to P3 and the idle
+cycle between jobs, in which a waiting register access takes the RAM port first); a start job
+three. A gate's next entry is written and armed at most ``GATES`` jobs and one register access
+after its entry change: ``8 x 5 + 1 + 2`` = 43 core cycles, 110 ns at 2.56 ns, on the
+gateway (``2 x 5 + 1 + 2`` = 13 on the sensor port). Intervals and cycle times are therefore at least ``VG_PSFP_GCL_MIN_NS`` (256
 ns; the register window refuses shorter ones), so every next entry is armed before its start.
 An entry that a cycle cut or a truncation makes shorter than that may delay the start of the
 entry after it by up to the prefetch time; times stay absolute, so nothing drifts (a weakness

@@ -31,7 +31,8 @@ APB access sequence
 2. The request word is offered to the request handshake until taken.
 3. In ``clk_core`` the bridge takes the word, pulses ``rb_req[window]`` and holds ``rb_wr``,
    ``rb_addr`` and ``rb_wdata`` until the window's ``rb_ack``. A window whose bit in
-   ``BUILT_WINDOWS`` is low (tsu, stats and 0xC000 upwards in this release) is answered at
+   ``BUILT_WINDOWS`` is low (0xC000 and 0xE000 upwards in this release: the top sets bits 0 to
+   11 and 13) is answered at
    once with an error, and so is an address whose bits [1:0] are not zero (it never reaches
    ``rb_addr``); a window that does not answer within 32 cycles is answered with an error.
 4. The answer word crosses back; PREADY rises for one cycle with PRDATA (zero on an error) and
@@ -146,11 +147,17 @@ RXMAC         ``ra_rx_sof_wake``; the start-of-frame hold after it (below); regi
 RXCLS_CORE    RXMAC enable (words have no ready); RXCLS_HOST busy, that is its idle flag low,
               synchronized to ``clk_core`` (egress reads); the fall of
               the quiesce stop (resume: the cycle of the fall and four more; frames held in the
-              buffer while egress was stopped are delivered); register access
+              buffer while egress was stopped are delivered); register access; the stream
+              gates' wake ``psf_gate_wake`` (``gt_wake`` of ``vg_psfp_gates`` through the psfp
+              top: an armed list entry whose start the PTP time has reached, or a time step
+              not yet seen while a gate is enabled; psfp page, "Stream gates, power"), and
+              ``psf_idle`` low joins the classifier's idle flag
 RXCLS_HOST    RXCLS_CORE busy, that is ``rxcls_core_idle`` low, synchronized to ``clk_host`` (the
               core-to-host FIFO's read side sees new words only on its own clock)
-STATS         TXQ_CORE, TXMM, TXFR, RXMAC or RXCLS_CORE enable (their events have no ready);
-              its time-stamp-unit input register holding an event; register access
+STATS         TXQ_CORE, TXMM, TXFR, RXMAC or RXCLS_CORE enable (their events have no ready;
+              the psfp record comes from RXCLS_CORE's clock); its time-stamp-unit input
+              register holding an event; register access to either of its windows (0xB000,
+              0xD000)
 ============  ==================================================================================
 
 Register access: the bridge raises the window's wake, waits until ``pwr_run`` of every gate of

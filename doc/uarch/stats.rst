@@ -24,7 +24,9 @@ mask FIFO, one counter update per cycle, and a read-modify-write pipeline (``vg_
 over two 128 x 64 1R1W RAMs through ``vg_ram_1r1w`` (one ``fakeregfile_128x64`` each on ASAP7):
 the live counters and the snapshot bank. Two pipes per direction carry two updates per cycle;
 the counters are split between them so that no event kind needs more than about ten updates
-in either pipe (below). Four live and four snapshot RAMs in all.
+in either pipe (below). Four live and four snapshot RAMs in all for these pipes; the per
+stream filter counters have pipes of their own (section "Per stream filter counters": one on
+the sensor port, two on the gateway, each with a live and a snapshot RAM).
 
 Counter updates
 ---------------
@@ -140,8 +142,11 @@ clears every counter and every snapshot word, and software does not clear them.
   issue slot while the sweep waits at an uninitialized counter adds one cycle; a counter an
   update has already reached needs no slot. At the worst rate of this page (10 updates in 10.5
   cycles in a pipe: one free cycle in 21) the sweep ends within 64 x 21 = 1,344 cycles
-  (5.3 us) of the reset. These are design values from the rules above; no make target
-  measures them.
+  (5.3 us) of the reset. A PSF pipe has 128 counters on the gateway (64 on the sensor port)
+  and at most 4 updates in 10.5 cycles plus the burst of two records (section "Per stream
+  filter counters"), so at least one cycle in two is free and its sweep ends within
+  128 x 2 + 8 = 264 cycles, inside the same bound. These are design values from the rules
+  above; no make target measures them.
 * Timing: the init bit is read at issue and registered with the operation, so in the add
   stage the RAM word reaches the adder through one AND-OR level whose selects (init bit,
   forwarding compares) are registers. The worst path that ends in the statistics unit in

@@ -115,7 +115,7 @@ module vg_pwr #(
   localparam [15:0] GATED_WINDOWS = (16'd1 << VG_WIN_TXQ) | (16'd1 << VG_WIN_TSEL) |
                                     (16'd1 << VG_WIN_TXMM) | (16'd1 << VG_WIN_TXFR) |
                                     (16'd1 << VG_WIN_RXMAC) | (16'd1 << VG_WIN_RXCLS) |
-                                    (16'd1 << VG_WIN_STATS);
+                                    (16'd1 << VG_WIN_STATS) | (16'd1 << VG_WIN_STATS_PSF);
 
   wire             h_req_valid;
   wire             h_req_ready;
@@ -326,7 +326,8 @@ module vg_pwr #(
   assign rb_wake_gate[VG_GATE_RXMAC]      = rb_wake_win[VG_WIN_RXMAC];
   assign rb_wake_gate[VG_GATE_RXCLS_CORE] = rb_wake_win[VG_WIN_RXCLS];
   assign rb_wake_gate[VG_GATE_RXCLS_HOST] = 1'b0;
-  assign rb_wake_gate[VG_GATE_STATS]      = rb_wake_win[VG_WIN_STATS];
+  assign rb_wake_gate[VG_GATE_STATS]      = rb_wake_win[VG_WIN_STATS] ||
+                                            rb_wake_win[VG_WIN_STATS_PSF];
 
   assign win_run = ~GATED_WINDOWS |
                    ({15'd0, run_core[VG_GATE_TXQ_CORE]} << VG_WIN_TXQ) |
@@ -335,7 +336,8 @@ module vg_pwr #(
                    ({15'd0, run_core[VG_GATE_TXFR]} << VG_WIN_TXFR) |
                    ({15'd0, run_core[VG_GATE_RXMAC]} << VG_WIN_RXMAC) |
                    ({15'd0, run_core[VG_GATE_RXCLS_CORE]} << VG_WIN_RXCLS) |
-                   ({15'd0, run_core[VG_GATE_STATS]} << VG_WIN_STATS);
+                   ({15'd0, run_core[VG_GATE_STATS]} << VG_WIN_STATS) |
+                   ({15'd0, run_core[VG_GATE_STATS]} << VG_WIN_STATS_PSF);
 
   // Link up for the merge's verification (TX MAC merge page, "Link failure"): the statuses are
   // clk_core levels (pcs_rx synchronizes its own; the rate adapter's fault state is on clk_core).

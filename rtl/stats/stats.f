@@ -5,4 +5,5 @@ rtl/stats/vg_stats_emit.v
 rtl/stats/vg_stats_rmw.v
 rtl/stats/vg_stats_dir.v
 rtl/stats/vg_stats_regs.v
+rtl/stats/vg_stats_psf.v
 rtl/stats/vg_stats.v

@@ -6,7 +6,9 @@
 // STATS window (vg_stats_regs) reads and writes the counters through the pipes, takes the
 // snapshot and clear commands and reports overflow. After every datapath reset each pipe
 // clears its counters itself (init bits and the init sweep, vg_stats_rmw; INIT_DONE in the
-// window). doc/uarch/stats.rst is the specification.
+// window). The psfp record is counted per stream filter in the PSF pipes (vg_stats_psf), read
+// in the second window 0xD000 with the same controls, snapshot and clear.
+// doc/uarch/stats.rst is the specification.
 // Latency: an event is counted about 5 cycles after its record (a tsu record that arrives
 // while the gate is closed waits in its input register until it opens); see vg_stats_dir.
 // Handshakes: event records are one-cycle valids; core register bus as every window.
@@ -15,7 +17,8 @@
 // clk_core_aon (stats_tsu_ev_pending while it holds a record); irq events and the register ack
 // are ANDed with pwr_run_stats; stats_idle is registered.
 module vg_stats #(
-  parameter integer NUM_CLASSES = 8
+  parameter integer NUM_CLASSES  = 8,
+  parameter integer PSFP_FILTERS = 32  // stream filters counted, 1 to 32
 ) (
   // Clocks and resets: clk_core is the gated STATS clock, clk_core_aon the free-running core
   // clock of the tsu input register
@@ -65,6 +68,10 @@ module vg_stats #(
   input  wire [ 2:0] rxc_st_class,
   input  wire [15:0] rxc_st_flags,
   input  wire [ 7:0] rxc_st_vec,
+  // Stream filter record (psfp)
+  input  wire        psf_st_valid,
+  input  wire [ 4:0] psf_st_filter,
+  input  wire [ 7:0] psf_st_flags,
   // Core register bus
   input  wire        rb_req_stats,
   input  wire        rb_wr,
@@ -74,6 +81,11 @@ module vg_stats #(
   output wire        stats_rb_ack,
   output wire [31:0] stats_rb_rdata,
   output wire        stats_rb_err,
+  // Core register bus, per stream filter window (0xD000)
+  input  wire        rb_req_stats_psf,
+  output wire        stats_psf_rb_ack,
+  output wire [31:0] stats_psf_rb_rdata,
+  output wire        stats_psf_rb_err,
   // Interrupt events
   output wire [ 1:0] stats_irq_ev
 );
@@ -117,6 +129,15 @@ module vg_stats #(
   wire         quiet_rx_w;
   wire         regs_busy_w;
   wire         rb_ack_w;
+  wire         psf_rb_ack_w;
+  wire [  1:0] sw_req_psf_w;
+  wire         ack_psf_w;
+  wire [ 63:0] rdata_psf_w;
+  wire         lost_psf_w;
+  wire         snap_busy_psf_w;
+  wire         clr_busy_psf_w;
+  wire         init_busy_psf_w;
+  wire         quiet_psf_w;
 
   // ---------------------------------------------------------------------------------------
   // tsu input register (clk_core_aon): the time-stamp unit is never gated and its record has
@@ -223,11 +244,36 @@ module vg_stats #(
     .sw_rdata (rdata_rx_w)
   );
 
+  vg_stats_psf #(
+    .FILTERS(PSFP_FILTERS)
+  ) u_psf (
+    .clk       (clk_core),
+    .rst_n     (dp_rst_core_n),
+    .rec_valid (psf_st_valid),
+    .rec_filter(psf_st_filter),
+    .rec_flags (psf_st_flags),
+    .lost      (lost_psf_w),
+    .arr_epoch (arr_epoch_q),
+    .clr_start (clr_start_q),
+    .snap_busy (snap_busy_psf_w),
+    .clr_busy  (clr_busy_psf_w),
+    .init_busy (init_busy_psf_w),
+    .quiet     (quiet_psf_w),
+    .sw_req    (sw_req_psf_w),
+    .sw_kind   (sw_kind_w),
+    .sw_idx    (sw_idx_w),
+    .sw_wdata  (sw_wdata_w),
+    .sw_cor    (sw_cor_w),
+    .sw_ack    (ack_psf_w),
+    .sw_rdata  (rdata_psf_w)
+  );
+
   // The arrival epoch toggles in the cycle after the command write: events valid in the cycle
   // of the write or earlier are tagged with the old epoch and so are in the snapshot.
-  assign snap_busy_w = snap_busy_tx_w || snap_busy_rx_w;
+  assign snap_busy_w = snap_busy_tx_w || snap_busy_rx_w || snap_busy_psf_w;
   assign snap_done_w = snap_run_q && !snap_busy_w && !cmd_snap_w;
-  assign lost_w      = {1'b0, lost_tx_w} + {1'b0, lost_rx_w} + {3'd0, tin_take && tin_ovr_q};
+  assign lost_w      = {1'b0, lost_tx_w} + {1'b0, lost_rx_w} + {3'd0, tin_take && tin_ovr_q} +
+      {3'd0, lost_psf_w};
 
   always @(posedge clk_core or negedge dp_rst_core_n) begin
     if (!dp_rst_core_n) begin
@@ -246,7 +292,8 @@ module vg_stats #(
   end
 
   vg_stats_regs #(
-    .NUM_CLASSES(NUM_CLASSES)
+    .NUM_CLASSES(NUM_CLASSES),
+    .FILTERS    (PSFP_FILTERS)
   ) u_regs (
     .clk         (clk_core),
     .rst_n       (rst_core_n),
@@ -257,6 +304,10 @@ module vg_stats #(
     .rb_ack      (rb_ack_w),
     .rb_rdata    (stats_rb_rdata),
     .rb_err      (stats_rb_err),
+    .rb_req_psf  (rb_req_stats_psf),
+    .psf_rb_ack  (psf_rb_ack_w),
+    .psf_rb_rdata(stats_psf_rb_rdata),
+    .psf_rb_err  (stats_psf_rb_err),
     .sw_req      (sw_req_w),
     .sw_kind     (sw_kind_w),
     .sw_idx      (sw_idx_w),
@@ -266,11 +317,14 @@ module vg_stats #(
     .sw_rdata_tx (rdata_tx_w),
     .sw_ack_rx   (ack_rx_w),
     .sw_rdata_rx (rdata_rx_w),
+    .sw_req_psf  (sw_req_psf_w),
+    .sw_ack_psf  (ack_psf_w),
+    .sw_rdata_psf(rdata_psf_w),
     .cmd_snapshot(cmd_snap_w),
     .cmd_clear   (cmd_clear_w),
     .snap_busy   (snap_busy_w || snap_run_q),
-    .clr_busy    (clr_busy_tx_w || clr_busy_rx_w || clr_start_q),
-    .init_busy   (init_busy_tx_w || init_busy_rx_w),
+    .clr_busy    (clr_busy_tx_w || clr_busy_rx_w || clr_busy_psf_w || clr_start_q),
+    .init_busy   (init_busy_tx_w || init_busy_rx_w || init_busy_psf_w),
     .snap_done_ev(snap_done_w),
     .lost        (lost_w),
     .busy        (regs_busy_w)
@@ -281,6 +335,7 @@ module vg_stats #(
   assign stats_irq_ev[0] = snap_done_w && pwr_run_stats;
   assign stats_irq_ev[1] = (lost_w != 4'd0) && pwr_run_stats;
   assign stats_rb_ack    = rb_ack_w && pwr_run_stats;
+  assign stats_psf_rb_ack = psf_rb_ack_w && pwr_run_stats;
 
   // ---------------------------------------------------------------------------------------
   // Idle flag: no record presented, both directions quiet, no register access or command in
@@ -296,7 +351,8 @@ module vg_stats #(
   wire       quiet_w;
   wire       idle_next;
 
-  assign quiet_w   = quiet_tx_w && quiet_rx_w && !regs_busy_w && !rb_req_stats && !rb_ack_w &&
+  assign quiet_w   = quiet_tx_w && quiet_rx_w && quiet_psf_w && !regs_busy_w && !rb_req_stats &&
+      !rb_ack_w && !rb_req_stats_psf && !psf_rb_ack_w && !psf_st_valid &&
       !snap_run_q && !clr_start_q && !cmd_snap_w && !cmd_clear_w && !txq_st_valid &&
       !txmm_st_valid && !txfr_st_valid && !tsu_st_valid && !tin_v_q && !rxm_st_valid &&
       !rxm_mm_st_valid && !rxc_st_valid;

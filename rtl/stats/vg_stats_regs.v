@@ -7,10 +7,14 @@
 // the high word. A pipe that does not answer within ACK_WAIT cycles (it is in datapath reset)
 // ends the access with an error. Offsets that name no counter answer an error. STATUS.INIT_DONE
 // is the pipes' init sweep done (clr_busy covers it, so no command starts during it).
+// The per stream filter window (0xD000, rb_req_psf, psf_rb_*) holds counters only: counter k
+// of filter f at 0x40 f + 8 k, through the PSF pipes, with the controls of this window.
 // Latency: rb_ack 1 cycle after rb_req (control, high words, errors) or 5 cycles (counters).
-// Handshakes: core register bus, one access at a time; sw_req_* one-cycle operation requests.
+// Handshakes: core register bus, one access at a time over both windows; sw_req_* one-cycle
+// operation requests.
 module vg_stats_regs #(
-  parameter integer NUM_CLASSES = 8
+  parameter integer NUM_CLASSES = 8,
+  parameter integer FILTERS     = 32
 ) (
   // Clock and register reset
   input  wire        clk,
@@ -23,6 +27,11 @@ module vg_stats_regs #(
   output reg         rb_ack,
   output reg  [31:0] rb_rdata,
   output reg         rb_err,
+  // Core register bus, per stream filter window (the same rb_wr, rb_addr, rb_wdata)
+  input  wire        rb_req_psf,
+  output reg         psf_rb_ack,
+  output reg  [31:0] psf_rb_rdata,
+  output reg         psf_rb_err,
   // Counter operations: pipe select one-hot {RX B, RX A, TX B, TX A}
   output reg  [ 3:0] sw_req,
   output reg  [ 2:0] sw_kind,
@@ -33,6 +42,10 @@ module vg_stats_regs #(
   input  wire [63:0] sw_rdata_tx,
   input  wire        sw_ack_rx,
   input  wire [63:0] sw_rdata_rx,
+  // Counter operations of the PSF pipes (pipe p: filters 16 p .. 16 p + 15)
+  output reg  [ 1:0] sw_req_psf,
+  input  wire        sw_ack_psf,
+  input  wire [63:0] sw_rdata_psf,
   // Commands and status
   output wire        cmd_snapshot,
   output wire        cmd_clear,
@@ -52,6 +65,7 @@ module vg_stats_regs #(
   localparam [63:0] TXB_DEF = {24'd0, CLS, 8'd0, CLS, 9'd0, 7'h7f};
   localparam [63:0] RXB_DEF = {16'd0, CLS, CLS, CLS, CLS, 9'd0, 7'h7f};
   localparam integer ACK_WAIT = 8;
+  localparam [5:0] FILTERS6 = FILTERS[5:0];
 
   // ---------------------------------------------------------------------------------------
   // Decode
@@ -107,6 +121,13 @@ module vg_stats_regs #(
     end
   end
 
+  // Per stream filter window: every offset below 0x40 x FILTERS with k < 6 is a counter.
+  wire [4:0] pf_f_w = rb_addr[10:6];
+  wire [2:0] pf_k_w = rb_addr[5:3];
+  wire       pf_def_w = !rb_addr[11] && ({1'b0, pf_f_w} < FILTERS6) && (pf_k_w < 3'd6);
+  wire [1:0] pf_pipe_w = (FILTERS > 16 && pf_f_w[4]) ? 2'b10 : 2'b01;
+  wire [6:0] pf_idx_w = {pf_f_w[3:0], pf_k_w};
+
   // Control registers and the high words.
   always @* begin
     known_w = 1'b1;
@@ -130,9 +151,11 @@ module vg_stats_regs #(
   // Access sequencing
   // ---------------------------------------------------------------------------------------
   wire        op_w;
+  wire        op_psf_w;
   wire        wr_ok_w;
   reg         pend_q;
   reg         pend_rx_q;
+  reg         pend_psf_q;
   reg  [ 3:0] wait_q;
   wire        pend_ack_w;
   wire [63:0] pend_data_w;
@@ -140,50 +163,72 @@ module vg_stats_regs #(
 
   // A counter low word (read or write) goes through a pipe; everything else answers at once.
   assign op_w        = rb_req && cnt_w && cnt_def_w && !rb_addr[2];
+  assign op_psf_w    = rb_req_psf && pf_def_w && !rb_addr[2];
   assign wr_ok_w     = rb_req && rb_wr && known_w && !cnt_w;
-  assign pend_ack_w  = pend_q && (pend_rx_q ? sw_ack_rx : sw_ack_tx);
-  assign pend_data_w = pend_rx_q ? sw_rdata_rx : sw_rdata_tx;
+  assign pend_ack_w  = pend_q && (pend_psf_q ? sw_ack_psf : (pend_rx_q ? sw_ack_rx : sw_ack_tx));
+  assign pend_data_w = pend_psf_q ? sw_rdata_psf : (pend_rx_q ? sw_rdata_rx : sw_rdata_tx);
   assign timeout_w   = pend_q && !pend_ack_w && (wait_q == ACK_WAIT[3:0]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sw_req    <= 4'd0;
-      pend_q    <= 1'b0;
-      pend_rx_q <= 1'b0;
-      wait_q    <= 4'd0;
-      rb_ack    <= 1'b0;
-      rb_err    <= 1'b0;
-      rb_rdata  <= 32'd0;
+      sw_req       <= 4'd0;
+      sw_req_psf   <= 2'd0;
+      pend_q       <= 1'b0;
+      pend_rx_q    <= 1'b0;
+      pend_psf_q   <= 1'b0;
+      wait_q       <= 4'd0;
+      rb_ack       <= 1'b0;
+      rb_err       <= 1'b0;
+      rb_rdata     <= 32'd0;
+      psf_rb_ack   <= 1'b0;
+      psf_rb_err   <= 1'b0;
+      psf_rb_rdata <= 32'd0;
     end else begin
-      sw_req <= op_w ? pipe_w : 4'd0;
-      rb_ack <= 1'b0;
-      rb_err <= 1'b0;
-      rb_rdata <= 32'd0;
-      if (op_w) begin
-        pend_q    <= 1'b1;
-        pend_rx_q <= pipe_w[2] || pipe_w[3];
-        wait_q    <= 4'd0;
+      sw_req       <= op_w ? pipe_w : 4'd0;
+      sw_req_psf   <= op_psf_w ? pf_pipe_w : 2'd0;
+      rb_ack       <= 1'b0;
+      rb_err       <= 1'b0;
+      rb_rdata     <= 32'd0;
+      psf_rb_ack   <= 1'b0;
+      psf_rb_err   <= 1'b0;
+      psf_rb_rdata <= 32'd0;
+      if (op_w || op_psf_w) begin
+        pend_q     <= 1'b1;
+        pend_rx_q  <= pipe_w[2] || pipe_w[3];
+        pend_psf_q <= op_psf_w;
+        wait_q     <= 4'd0;
       end else if (pend_ack_w || timeout_w) begin
-        pend_q   <= 1'b0;
-        rb_ack   <= 1'b1;
-        rb_err   <= timeout_w;
-        rb_rdata <= timeout_w ? 32'd0 : pend_data_w[31:0];
+        pend_q <= 1'b0;
+        if (pend_psf_q) begin
+          psf_rb_ack   <= 1'b1;
+          psf_rb_err   <= timeout_w;
+          psf_rb_rdata <= timeout_w ? 32'd0 : pend_data_w[31:0];
+        end else begin
+          rb_ack   <= 1'b1;
+          rb_err   <= timeout_w;
+          rb_rdata <= timeout_w ? 32'd0 : pend_data_w[31:0];
+        end
       end else if (pend_q) begin
         wait_q <= wait_q + 4'd1;
       end else if (rb_req) begin
         rb_ack   <= 1'b1;
         rb_err   <= !known_w;
         rb_rdata <= (known_w && !rb_wr) ? rdata_w : 32'd0;
+      end else if (rb_req_psf) begin
+        // A high word reads the latch; a write to it is ignored.
+        psf_rb_ack   <= 1'b1;
+        psf_rb_err   <= !pf_def_w;
+        psf_rb_rdata <= (pf_def_w && !rb_wr) ? rd_hi_q : 32'd0;
       end
     end
   end
 
-  assign busy = pend_q || (sw_req != 4'd0);
+  assign busy = pend_q || (sw_req != 4'd0) || (sw_req_psf != 2'd0);
 
   // Operation fields, held from the request to the answer.
   always @(posedge clk) begin
-    if (op_w) begin
-      sw_idx   <= idx_w;
+    if (op_w || op_psf_w) begin
+      sw_idx   <= op_psf_w ? pf_idx_w : idx_w;
       sw_wdata <= {wr_hi_q, rb_wdata};
       sw_cor   <= ctrl_cor_q && !rb_wr && !ctrl_snap_sel_q;
       if (rb_wr) begin

@@ -15,7 +15,8 @@ module vg_tsn_mac #(
   parameter integer GCL_ENTRIES  = 256,    // gate control list entries: 8..256, power of two
   parameter integer NUM_CBS      = 4,      // credit-based shapers: 1..4
   parameter integer HAS_25G      = 1,      // 25G capable
-  parameter integer HAS_FEC      = 1       // BASE-R FEC (IEEE 802.3 Clause 74) built
+  parameter integer HAS_FEC      = 1,      // BASE-R FEC (IEEE 802.3 Clause 74) built
+  parameter integer PSFP_FILTERS = 32      // stream filters (doc/uarch/psfp.rst): 1..32
 ) (
   // clocks and resets
   input  wire                 clk_host,
@@ -308,17 +309,29 @@ module vg_tsn_mac #(
   wire [         2:0] rxc_st_class;
   wire [        15:0] rxc_st_flags;
   wire [         7:0] rxc_st_vec;
+  // Stream filter record (psfp, interfaces page): no source is instantiated in this tree, so
+  // the record is held idle; the per stream filter counters answer their window.
+  wire                psf_st_valid;
+  wire [         4:0] psf_st_filter;
+  wire [         7:0] psf_st_flags;
+  wire                stats_psf_rb_ack;
+  wire [        31:0] stats_psf_rb_rdata;
+  wire                stats_psf_rb_err;
+
+  assign psf_st_valid  = 1'b0;
+  assign psf_st_filter = 5'd0;
+  assign psf_st_flags  = 8'd0;
 
   // Each window drives zero when it is not answering, so the answers are ORed.
   assign rb_ack_units = ptx_rb_ack | prx_rb_ack | ra_rb_ack | txq_rb_ack | tsel_rb_ack |
                         txmm_rb_ack | txfr_rb_ack | rxm_rb_ack | rxc_rb_ack | tsu_rb_ack |
-                        stats_rb_ack;
+                        stats_rb_ack | stats_psf_rb_ack;
   assign rb_rdata_units = ptx_rb_rdata | prx_rb_rdata | ra_rb_rdata | txq_rb_rdata |
                           tsel_rb_rdata | txmm_rb_rdata | txfr_rb_rdata | rxm_rb_rdata |
-                          rxc_rb_rdata | tsu_rb_rdata | stats_rb_rdata;
+                          rxc_rb_rdata | tsu_rb_rdata | stats_rb_rdata | stats_psf_rb_rdata;
   assign rb_err_units = ptx_rb_err | prx_rb_err | ra_rb_err | txq_rb_err | tsel_rb_err |
                         txmm_rb_err | txfr_rb_err | rxm_rb_err | rxc_rb_err | tsu_rb_err |
-                        stats_rb_err;
+                        stats_rb_err | stats_psf_rb_err;
 
   assign irq_ev[3:0]                    = 4'd0; // link causes come from level changes
   assign irq_ev[VG_IRQ_PCS_TX_UFLOW]    = ptx_irq_ev[0];
@@ -573,7 +586,7 @@ module vg_tsn_mac #(
     .GCL_ENTRIES  (GCL_ENTRIES),
     .NUM_CBS      (NUM_CBS),
     .HAS_25G      (HAS_25G),
-    .BUILT_WINDOWS(16'h0fff)
+    .BUILT_WINDOWS(16'h2fff)
   ) u_pwr (
     .clk_host           (clk_host),
     .rst_host_n         (reg_rst_host_n),
@@ -1220,7 +1233,8 @@ module vg_tsn_mac #(
   // Statistics
   // ---------------------------------------------------------------------------------------
   vg_stats #(
-    .NUM_CLASSES(NUM_CLASSES)
+    .NUM_CLASSES (NUM_CLASSES),
+    .PSFP_FILTERS(PSFP_FILTERS)
   ) u_stats (
     .clk_core            (clk_stats),
     .dp_rst_core_n       (dp_rst_core_n),
@@ -1264,6 +1278,9 @@ module vg_tsn_mac #(
     .rxc_st_class        (rxc_st_class),
     .rxc_st_flags        (rxc_st_flags),
     .rxc_st_vec          (rxc_st_vec),
+    .psf_st_valid        (psf_st_valid),
+    .psf_st_filter       (psf_st_filter),
+    .psf_st_flags        (psf_st_flags),
     .rb_req_stats        (rb_req[VG_WIN_STATS]),
     .rb_wr               (rb_wr),
     .rb_addr             (rb_addr),
@@ -1272,6 +1289,10 @@ module vg_tsn_mac #(
     .stats_rb_ack        (stats_rb_ack),
     .stats_rb_rdata      (stats_rb_rdata),
     .stats_rb_err        (stats_rb_err),
+    .rb_req_stats_psf    (rb_req[VG_WIN_STATS_PSF]),
+    .stats_psf_rb_ack    (stats_psf_rb_ack),
+    .stats_psf_rb_rdata  (stats_psf_rb_rdata),
+    .stats_psf_rb_err    (stats_psf_rb_err),
     .stats_irq_ev        (stats_irq_ev)
   );
 

@@ -80,7 +80,8 @@ module vg_tsn_mac_gateway (
     .GCL_ENTRIES (VG_GW_GCL_ENTRIES),
     .NUM_CBS     (VG_GW_NUM_CBS),
     .HAS_25G     (VG_GW_HAS_25G),
-    .HAS_FEC     (VG_GW_HAS_FEC)
+    .HAS_FEC     (VG_GW_HAS_FEC),
+    .PSFP_FILTERS(VG_GW_PSFP_FILTERS)
   ) u_mac (
     .clk_host            (clk_host),
     .rst_host_n          (rst_host_n),

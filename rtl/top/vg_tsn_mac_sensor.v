@@ -80,7 +80,8 @@ module vg_tsn_mac_sensor (
     .GCL_ENTRIES (VG_SP_GCL_ENTRIES),
     .NUM_CBS     (VG_SP_NUM_CBS),
     .HAS_25G     (VG_SP_HAS_25G),
-    .HAS_FEC     (VG_SP_HAS_FEC)
+    .HAS_FEC     (VG_SP_HAS_FEC),
+    .PSFP_FILTERS(VG_SP_PSFP_FILTERS)
   ) u_mac (
     .clk_host            (clk_host),
     .rst_host_n          (rst_host_n),

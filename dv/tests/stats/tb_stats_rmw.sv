@@ -106,6 +106,10 @@ module tb_stats_rmw;
     .rxc_st_class   (st_cls[6]),
     .rxc_st_flags   (st_fl[6]),
     .rxc_st_vec     (st_vec[6]),
+    // The per stream filter record and window (pipe PSF) are held idle in this bench.
+    .psf_st_valid   (1'b0),
+    .psf_st_filter  (5'd0),
+    .psf_st_flags   (8'd0),
     .rb_req_stats   (rb_req),
     .rb_wr          (rb_wr),
     .rb_addr        (rb_addr),
@@ -114,6 +118,10 @@ module tb_stats_rmw;
     .stats_rb_ack   (rb_ack),
     .stats_rb_rdata (rb_rdata),
     .stats_rb_err   (rb_err),
+    .rb_req_stats_psf  (1'b0),
+    .stats_psf_rb_ack  (),
+    .stats_psf_rb_rdata(),
+    .stats_psf_rb_err  (),
     .stats_irq_ev   (irq_ev)
   );
 

@@ -1,0 +1,3 @@
+rtl/psfp/vg_psfp_gates_regs.v
+rtl/psfp/vg_psfp_gates_eng.v
+rtl/psfp/vg_psfp_gates.v
