@@ -31,7 +31,8 @@ APB access sequence
 2. The request word is offered to the request handshake until taken.
 3. In ``clk_core`` the bridge takes the word, pulses ``rb_req[window]`` and holds ``rb_wr``,
    ``rb_addr`` and ``rb_wdata`` until the window's ``rb_ack``. A window whose bit in
-   ``BUILT_WINDOWS`` is low (tsu, stats and 0xC000 upwards in this release) is answered at
+   ``BUILT_WINDOWS`` is low (0xC000 and 0xE000 upwards in this release: the top sets bits 0 to
+   11 and 13) is answered at
    once with an error, and so is an address whose bits [1:0] are not zero (it never reaches
    ``rb_addr``); a window that does not answer within 32 cycles is answered with an error.
 4. The answer word crosses back; PREADY rises for one cycle with PRDATA (zero on an error) and
@@ -149,11 +150,16 @@ RXCLS_CORE    RXMAC enable (words have no ready); RXCLS_HOST busy, that is its i
               synchronized to ``clk_core`` (egress reads); the fall of
               the quiesce stop (resume: the cycle of the fall and four more; frames held in the
               buffer while egress was stopped are delivered); register access to the rxcls or
-              the psfp window; ``psf_wake`` (psfp stream gates, psfp page)
+              the psfp window; the stream gates' wake ``psf_gate_wake`` (``gt_wake``
+              of ``vg_psfp_gates`` through the psfp top: an armed list entry whose start the PTP
+              time has reached, or a time step not yet seen while a gate is enabled; psfp page,
+              "Stream gates, power"), and ``psf_idle`` low joins the classifier's idle flag
 RXCLS_HOST    RXCLS_CORE busy, that is ``rxcls_core_idle`` low, synchronized to ``clk_host`` (the
               core-to-host FIFO's read side sees new words only on its own clock)
-STATS         TXQ_CORE, TXMM, TXFR, RXMAC or RXCLS_CORE enable (their events have no ready);
-              its time-stamp-unit input register holding an event; register access
+STATS         TXQ_CORE, TXMM, TXFR, RXMAC or RXCLS_CORE enable (their events have no ready;
+              the psfp record comes from RXCLS_CORE's clock); its time-stamp-unit input
+              register holding an event; register access to either of its windows (0xB000,
+              0xD000)
 ============  ==================================================================================
 
 Register access: the bridge raises the window's wake, waits until ``pwr_run`` of every gate of
@@ -380,9 +386,9 @@ Rules where the sections above leave a choice (they bind the RTL and the power t
   term: a port in link fault (no link partner, no block lock, hi_ber) closes TXFR and STATS and
   can be quiesced.
 * Register access: the bridge decodes the window, and for a gated window (txq, tsel, txmm, txfr,
-  rxmac, rxcls, stats, psfp) raises that window's wake register first; it pulses ``rb_req`` only when
-  the window's gates run in a cycle where the wake was already up, so the gates stay open from
-  ``rb_req`` to ``rb_ack``. That adds 1 core cycle to an access of a gated window, 2 when its
+  rxmac, rxcls, stats, psfp) raises that window's wake register first; it pulses ``rb_req`` only
+  when the window's gates run in a cycle where the wake was already up, so the gates stay open
+  from ``rb_req`` to ``rb_ack``. That adds 1 core cycle to an access of a gated window, 2 when its
   gate was closed. The txq window wakes TXQ_CORE (its registers), the rxcls and psfp windows
   RXCLS_CORE.
 * Ready masking: besides the rule in "Clock gating", a unit also masks with its ``pwr_run``

@@ -2,5 +2,5 @@ rtl/psfp/vg_psfp_sid.v
 rtl/psfp/vg_psfp_flt.v
 rtl/psfp/vg_psfp_mtr.v
 rtl/psfp/vg_psfp_regs.v
-rtl/psfp/vg_psfp_gates.v
+-f rtl/psfp/psfp_gates.f
 rtl/psfp/vg_psfp.v

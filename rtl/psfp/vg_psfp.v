@@ -58,7 +58,7 @@ module vg_psfp #(
   // Power
   input  wire        pwr_run_rxcls_core,
   output wire        psf_idle,
-  output wire        psf_wake
+  output wire        psf_gate_wake
 );
 
   `include "vg_sideband.vh"
@@ -787,7 +787,7 @@ module vg_psfp #(
   assign unused_ga = ga_valid;
 
   assign psf_irq_ev = {gt_irq_closed, irq_blk_q} & {2{pwr_run_rxcls_core}};
-  assign psf_wake   = gt_wake;
+  assign psf_gate_wake   = gt_wake;
 
   // -----------------------------------------------------------------------------------------
   // Idle flag

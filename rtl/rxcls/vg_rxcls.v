@@ -7,8 +7,8 @@
 // FIFOs, flow-control levels, statistics records and the rxcls register window. This module
 // checks the parameters and runs the SRAM arbitration (one command of a context, served round
 // robin, else an egress read); vg_rxcls_buf holds the RAM with registered inputs and output.
-// Latency: RX MAC word to its context 10 cycles (six of them for the psfp decisions); arbitration to registered RAM output 3 cycles;
-// see the unit page for the frame latencies.
+// Latency: RX MAC word to its context 10 cycles (six of them for the psfp decisions);
+// arbitration to registered RAM output 3 cycles; see the unit page for the frame latencies.
 // Handshakes: rxm_* has no back-pressure; m_axis_rx_* is AXI4-Stream; register bus answers in
 // two cycles. Power: clk_core is the RXCLS_CORE gated clock, clk_host the RXCLS_HOST gated
 // clock; idle flags, run masks and the egress stop as the unit page, "Power", gives.

@@ -317,17 +317,26 @@ module vg_tsn_mac #(
   wire [         2:0] rxc_st_class;
   wire [        15:0] rxc_st_flags;
   wire [         7:0] rxc_st_vec;
+  // Stream filter record (psfp to the statistics unit's per stream filter pipe, interfaces
+  // page "Stream filtering and policing").
+  wire                psf_st_valid;
+  wire [         4:0] psf_st_filter;
+  wire [         7:0] psf_st_flags;
+  wire                stats_psf_rb_ack;
+  wire [        31:0] stats_psf_rb_rdata;
+  wire                stats_psf_rb_err;
 
   // Each window drives zero when it is not answering, so the answers are ORed.
   assign rb_ack_units = ptx_rb_ack | prx_rb_ack | ra_rb_ack | txq_rb_ack | tsel_rb_ack |
                         txmm_rb_ack | txfr_rb_ack | rxm_rb_ack | rxc_rb_ack | tsu_rb_ack |
-                        stats_rb_ack | psf_rb_ack;
+                        stats_rb_ack | stats_psf_rb_ack | psf_rb_ack;
   assign rb_rdata_units = ptx_rb_rdata | prx_rb_rdata | ra_rb_rdata | txq_rb_rdata |
                           tsel_rb_rdata | txmm_rb_rdata | txfr_rb_rdata | rxm_rb_rdata |
-                          rxc_rb_rdata | tsu_rb_rdata | stats_rb_rdata | psf_rb_rdata;
+                          rxc_rb_rdata | tsu_rb_rdata | stats_rb_rdata | stats_psf_rb_rdata |
+                          psf_rb_rdata;
   assign rb_err_units = ptx_rb_err | prx_rb_err | ra_rb_err | txq_rb_err | tsel_rb_err |
                         txmm_rb_err | txfr_rb_err | rxm_rb_err | rxc_rb_err | tsu_rb_err |
-                        stats_rb_err | psf_rb_err;
+                        stats_rb_err | stats_psf_rb_err | psf_rb_err;
 
   assign irq_ev[3:0]                    = 4'd0; // link causes come from level changes
   assign irq_ev[VG_IRQ_PCS_TX_UFLOW]    = ptx_irq_ev[0];
@@ -471,7 +480,7 @@ module vg_tsn_mac #(
   wire             rxmac_idle;
   wire             rxcls_core_idle;
   wire             psf_idle;
-  wire             psf_wake;
+  wire             psf_gate_wake;
   wire [      1:0] psf_hdr_drop;  // psfp results to the classifier (per context)
   wire [      1:0] psf_hdr_ipv_valid;
   wire [      5:0] psf_hdr_ipv;
@@ -592,7 +601,7 @@ module vg_tsn_mac #(
     .GCL_ENTRIES  (GCL_ENTRIES),
     .NUM_CBS      (NUM_CBS),
     .HAS_25G      (HAS_25G),
-    .BUILT_WINDOWS(16'h1fff)
+    .BUILT_WINDOWS(16'h3fff)
   ) u_pwr (
     .clk_host           (clk_host),
     .rst_host_n         (reg_rst_host_n),
@@ -633,7 +642,7 @@ module vg_tsn_mac #(
     .s_axis_tx_tvalid   (s_axis_tx_tvalid),
     .tsel_tx_wake       (tsel_tx_wake),
     .ra_rx_sof_wake     (ra_rx_sof_wake),
-    .psf_wake           (psf_wake),
+    .psf_gate_wake      (psf_gate_wake),
     .txfr_fc_valid      (txfr_fc_valid),
     .tsel_hold_req      (tsel_hold_req),
     .txmm_cfg_hold      (txmm_cfg_hold),
@@ -1181,9 +1190,6 @@ module vg_tsn_mac #(
   // ---------------------------------------------------------------------------------------
   // Per-stream filtering and policing (beside the classifier, on its core clock)
   // ---------------------------------------------------------------------------------------
-  wire       psf_st_valid;
-  wire [4:0] psf_st_filter;
-  wire [7:0] psf_st_flags;
 
   vg_psfp #(
     .SID_ENTRIES(PSFP_SID_ENTRIES),
@@ -1225,13 +1231,8 @@ module vg_tsn_mac #(
     .psf_irq_ev        (psf_irq_ev),
     .pwr_run_rxcls_core(pwr_run_rxcls_core),
     .psf_idle          (psf_idle),
-    .psf_wake          (psf_wake)
+    .psf_gate_wake     (psf_gate_wake)
   );
-
-  // The statistics unit's per stream filter pipe (window 0xD000) takes the psf_st_* record;
-  // until that pipe is built the record has no reader here.
-  wire unused_psf_st;
-  assign unused_psf_st = ^{psf_st_valid, psf_st_filter, psf_st_flags};
 
   // ---------------------------------------------------------------------------------------
   // Time-stamp unit
@@ -1300,7 +1301,8 @@ module vg_tsn_mac #(
   // Statistics
   // ---------------------------------------------------------------------------------------
   vg_stats #(
-    .NUM_CLASSES(NUM_CLASSES)
+    .NUM_CLASSES (NUM_CLASSES),
+    .PSFP_FILTERS(PSFP_FILTERS)
   ) u_stats (
     .clk_core            (clk_stats),
     .dp_rst_core_n       (dp_rst_core_n),
@@ -1344,6 +1346,9 @@ module vg_tsn_mac #(
     .rxc_st_class        (rxc_st_class),
     .rxc_st_flags        (rxc_st_flags),
     .rxc_st_vec          (rxc_st_vec),
+    .psf_st_valid        (psf_st_valid),
+    .psf_st_filter       (psf_st_filter),
+    .psf_st_flags        (psf_st_flags),
     .rb_req_stats        (rb_req[VG_WIN_STATS]),
     .rb_wr               (rb_wr),
     .rb_addr             (rb_addr),
@@ -1352,6 +1357,10 @@ module vg_tsn_mac #(
     .stats_rb_ack        (stats_rb_ack),
     .stats_rb_rdata      (stats_rb_rdata),
     .stats_rb_err        (stats_rb_err),
+    .rb_req_stats_psf    (rb_req[VG_WIN_STATS_PSF]),
+    .stats_psf_rb_ack    (stats_psf_rb_ack),
+    .stats_psf_rb_rdata  (stats_psf_rb_rdata),
+    .stats_psf_rb_err    (stats_psf_rb_err),
     .stats_irq_ev        (stats_irq_ev)
   );
 
