@@ -501,6 +501,31 @@ Interrupt
 sets the blocked state of a filter whose state was clear; ``psf_irq_ev[1]`` is ``gt_irq_closed``
 (cause 24).
 
+Added RX latency
+----------------
+
+Six core cycles (``VG_RXC_PSFP_STAGES``): a word on ``rxm_*`` reaches its write context ten
+cycles later instead of four; nothing else on the RX path changed (the DEI mark is an OR on the
+splitter's line, no register). Measured by a bench of ``vg_rxcls_cls`` alone, this tree against
+the tree before the unit, one 64-octet frame, ``eof`` on ``rxm_*`` to the context input: 4 and
+10 cycles (Icarus, not a make target). No make target measures the RX latency end to end.
+
+Timing and area
+---------------
+
+*Figures of ``make synth CFG=sensor`` are added when that run has finished.*
+
+Status
+------
+
+``make lint`` and ``make elab`` pass with the unit in both configurations. With the unit built
+and its tables empty (reset state) these top-level tests pass: ``loopback_25g``,
+``sensor_loopback_10g``, ``rx_linerate_25g`` (seed 1; ``rx_linerate_util`` 1.000),
+``rx_filter``, ``rx_backpressure``, ``rx_errors``. ``apb_regs`` follows the register map's new
+causes 23 and 24 and defined windows 0xC000 and 0xD000 (its register model does not sweep
+those two windows). The unit's own tests and checkers are the verification plan's. Not run
+here: formal, coverage, mutants.
+
 Stream gates (``vg_psfp_gates``)
 --------------------------------
 

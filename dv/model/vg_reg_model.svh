@@ -39,8 +39,8 @@ class vg_reg_model;
     add("MAX_FRAME_LEN", 16'h0014, vg_reg_def::RW, 1, 1518, 32'h3fff, 1, 0, 64, 16383);
     add("JABBER_LEN", 16'h0018, vg_reg_def::RW, 1, 9728, 32'h3fff, 1, 0, 64, 16383);
     add("CFG_LOCK", 16'h001c, vg_reg_def::W1S, 0, 0, 32'h1);
-    add("IRQ_CAUSE", 16'h0020, vg_reg_def::W1C, 0, 0, 32'h7f_ffff, 0);  // link causes may be set
-    add("IRQ_MASK", 16'h0024, vg_reg_def::RW, 0, 0, 32'h7f_ffff);
+    add("IRQ_CAUSE", 16'h0020, vg_reg_def::W1C, 0, 0, 32'h1ff_ffff, 0);  // link causes may be set
+    add("IRQ_MASK", 16'h0024, vg_reg_def::RW, 0, 0, 32'h1ff_ffff);
     add("LINK_STATUS", 16'h0028, vg_reg_def::RO, 0, 0, 0, 0);
     add("IRQ_PENDING", 16'h002c, vg_reg_def::RO, 0, 0, 0);
     add("SCRATCH", 16'h0030, vg_reg_def::RW, 0, 0, 32'hffff_ffff);

@@ -12,7 +12,7 @@
 //   offsets in the unit windows are undefined and covered by the PSLVERR sweep below);
 // - PSTRB other than 4'hf on a write: PSLVERR, value unchanged;
 // - every offset 0x000..0x3fc of the built windows and samples above, and samples of the
-//   undefined windows (0xC000..0xF000): PSLVERR, reads 0, and
+//   undefined windows (0xE000..0xF000): PSLVERR, reads 0, and
 //   no register changed (all defined registers compared before and after);
 // - soft reset keeps configuration; the statistics counters are cleared by it (the statistics
 //   unit page, "Initialization after reset") and a counter access while the datapath is held
@@ -182,7 +182,9 @@ class vg_test_apb_regs extends vg_test_base;
         end
       end
     end
-    for (int w = 12; w < 16; w++) begin
+    // The psfp window (0xC000) and the per stream filter counters (0xD000) are defined by the
+    // register map; their registers are not in this model, so neither window is swept here.
+    for (int w = 14; w < 16; w++) begin
       undefined_access(16'(w << 12));
       repeat (8) undefined_access(16'(w << 12) | 16'($urandom_range(12'hfff) & 12'hffc));
       n += 9;
