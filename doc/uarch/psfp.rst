@@ -322,7 +322,7 @@ ends with a good status (no ``RUNT``, no ``FRAG_ERR`` and no bit of ``VG_RXS_BAD
 ``rxm_status``; ``FWD_BAD`` of the classifier does not change this) and that matched a filter.
 Any other frame gets the end result "pass, not yellow", no charge and no event. A good frame of
 at least 64 octets has its ``eof`` at least six words after word 1, so its start results (in
-the context from ``t + 3 + LAT``) are there at e0 at any word cadence.
+the context from ``t + 4 + LAT``, ``t + 6``) are there at e0 at any word cadence.
 
 Per filter, in the processing order of IEEE 802.1Q:
 
@@ -513,7 +513,11 @@ the tree before the unit, one 64-octet frame, ``eof`` on ``rxm_*`` to the contex
 Timing and area
 ---------------
 
-*Figures of ``make synth CFG=sensor`` are added when that run has finished.*
+``make synth CFG=sensor`` of commit 843ef62 (this unit with the first, port-only version of
+``vg_psfp_gates``; slow corner, before placement): psfp 29,722 cells, 3,982 flip-flops, 3,998
+um^2, no RAM macro; its worst path +1139.9 ps at 390.625 MHz (the 64-bit meter time counter);
+whole design worst ``clk_core`` slack +535.4 ps (tsu), no negative slack. The gateway
+configuration and the tree with the full stream gates were not synthesized here.
 
 Status
 ------
@@ -521,7 +525,8 @@ Status
 ``make lint`` and ``make elab`` pass with the unit in both configurations. With the unit built
 and its tables empty (reset state) these top-level tests pass: ``loopback_25g``,
 ``sensor_loopback_10g``, ``rx_linerate_25g`` (seed 1; ``rx_linerate_util`` 1.000),
-``rx_filter``, ``rx_backpressure``, ``rx_errors``. ``apb_regs`` follows the register map's new
+``rx_filter``, ``rx_backpressure``, ``rx_errors``, ``pwr_gate_idle_25g``,
+``sensor_pwr_gate_idle_10g``, ``apb_regs``. ``apb_regs`` follows the register map's new
 causes 23 and 24 and defined windows 0xC000 and 0xD000 (its register model does not sweep
 those two windows). The unit's own tests and checkers are the verification plan's. Not run
 here: formal, coverage, mutants.
