@@ -343,6 +343,12 @@ Per filter, in the processing order of IEEE 802.1Q:
 The SDU lengths (16 and 20 octets of header and FCS) are this unit's reading of the maximum SDU
 size of IEEE 802.1Q and could not be checked against the standard's text here.
 
+Deviation: the gate query is made at the start, before the frame's length is known, so a frame
+over MAX_SDU whose gate answers closed still sets that gate's closed-due-to-invalid-RX state
+(when enabled), although its record says SDU_DROP and not GATE_DROP; in IEEE 802.1Q the
+maximum SDU size check comes first and such a frame would not reach the gate. Taking the state
+at the end decision instead would need the charge of the gate interface to carry it.
+
 Every discarded frame is discarded whole (the host never sees a byte of it); a frame discarded
 at the start is also flagged at its end (``psf_eof_drop``). ``PSFP_CTRL.EN`` is sampled at h0
 only: a frame whose word 1 passes h0 while EN is 0 matches nothing and passes; a frame that
