@@ -24,7 +24,9 @@ mask FIFO, one counter update per cycle, and a read-modify-write pipeline (``vg_
 over two 128 x 64 1R1W RAMs through ``vg_ram_1r1w`` (one ``fakeregfile_128x64`` each on ASAP7):
 the live counters and the snapshot bank. Two pipes per direction carry two updates per cycle;
 the counters are split between them so that no event kind needs more than about ten updates
-in either pipe (below). Four live and four snapshot RAMs in all.
+in either pipe (below). Four live and four snapshot RAMs in all for these pipes; the per
+stream filter counters have pipes of their own (section "Per stream filter counters": one on
+the sensor port, two on the gateway, each with a live and a snapshot RAM).
 
 Counter updates
 ---------------
@@ -140,8 +142,11 @@ clears every counter and every snapshot word, and software does not clear them.
   issue slot while the sweep waits at an uninitialized counter adds one cycle; a counter an
   update has already reached needs no slot. At the worst rate of this page (10 updates in 10.5
   cycles in a pipe: one free cycle in 21) the sweep ends within 64 x 21 = 1,344 cycles
-  (5.3 us) of the reset. These are design values from the rules above; no make target
-  measures them.
+  (5.3 us) of the reset. A PSF pipe has 128 counters on the gateway (64 on the sensor port)
+  and at most 4 updates in 10.5 cycles plus the burst of two records (section "Per stream
+  filter counters"), so at least one cycle in two is free and its sweep ends within
+  128 x 2 + 8 = 264 cycles, inside the same bound. These are design values from the rules
+  above; no make target measures them.
 * Timing: the init bit is read at issue and registered with the operation, so in the add
   stage the RAM word reaches the adder through one AND-OR level whose selects (init bit,
   forwarding compares) are registers. The worst path that ends in the statistics unit in
@@ -253,6 +258,45 @@ RX pipe B (``RXB``, offset 0x900): n = 0..6 size bins of every frame received, 6
 longer (frames under 64 octets are in ``RX_UNDERSIZE``/``RX_FRAGMENTS``); n = 16 + c frames
 stored in class c, n = 24 + c their octets, n = 32 + c frames of class c tail-dropped (rxc); n
 = 40 + c good PFC frames received with the enable bit of class c set.
+
+Per stream filter counters (pipe ``PSF``)
+-----------------------------------------
+
+The psfp unit's record (``psf_st_valid``, ``psf_st_filter[4:0]``, ``psf_st_flags[7:0]``,
+``VG_STP_*``; interface page, "Stream filtering and policing") feeds a part of its own,
+``vg_stats_psf``: one source FIFO (``VG_SST_SRC_DEPTH`` words, each with its arrival epoch), a
+decoder, and one counter pipe per 16 stream filters (``PSF0`` for filters 0..15, ``PSF1`` for
+16..31; the gateway has both, the sensor port ``PSF0`` only). Each pipe is an emitter
+(``vg_stats_emit``, 8-slot masks) and a read-modify-write pipeline (``vg_stats_rmw``, 128
+counters: filter ``f mod 16`` at counters ``8 (f mod 16)`` to ``8 (f mod 16) + 5``) over its
+live and snapshot RAMs (``fakeregfile_128x64`` each). The emitter's mask entry carries the
+counter base of the filter (``8 (f mod 16)``), ORed with the slot number at issue.
+
+Decoder: counter 0 (MatchingFramesCount) when MATCH, 1 (PassingFramesCount) when PASS, 2
+(NotPassingFramesCount) when GATE_DROP, 3 (PassingSDUCount) when SDU_PASS, 4
+(NotPassingSDUCount) when SDU_DROP, 5 (REDFramesCount) when RED; each adds 1. A record has at
+most four of them (MATCH, SDU_PASS, PASS, RED: a frame that passed the size check and the gate
+and was then discarded red).
+
+Worst rate. Records come one per cycle at most. Each frame context (express, preemptable) ends
+at most one frame per minimum frame on the line (84 octets, 10.5 core cycles at 25G), and the
+two contexts' end decisions may fall in consecutive cycles, so a burst is two records in two
+cycles and at most ``n + 1`` records arrive in any ``n x 10.5`` cycles: up to 8 updates in two
+cycles, 4 updates per 10.5 cycles sustained, even when every record names filters of one
+pipe. A pipe issues one update per cycle (a software access takes at most one cycle in 12), so
+it is busy less than half the time, and the two records of a burst wait in the source FIFO and
+the mask FIFO (4 entries) for at most 8 cycles. No record is lost at this rate; a record that
+finds the source FIFO full is counted as lost (``STATS_OVF_COUNT``, ``STATUS.OVERFLOW``) like
+any other source's. These are design values from the rules above; no make target measures them.
+
+Snapshot, clear and init: as for the other pipes. The PSF source FIFO tags records with the
+same arrival epoch, the PSF decoder and each PSF pipe move epochs by the rule of "Snapshot",
+and ``SNAP_DONE`` waits for the PSF sweeps too; ``STATS_CMD.CLEAR`` and the init sweep after a
+datapath reset clear the PSF counters (128 per pipe; the init sweep of a PSF pipe takes 128
+cycles without traffic, so ``INIT_DONE`` comes 128 cycles after the reset instead of 64).
+``stats_idle`` includes the PSF part (FIFO, masks, pipes). The register window 0xD000 is a
+second window of ``vg_stats_regs``, with its own request and answer (``rb_req_stats_psf``,
+``stats_psf_rb_*``) and the controls of window 0xB000 (``STATS_CTRL``, ``STATS_WR_HI``).
 
 Clock gating
 ------------
