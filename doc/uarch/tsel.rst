@@ -116,7 +116,8 @@ vg_tsel_gcl_cyc     cycle timer: cycle start times, time compares, cycle boundar
 vg_tsel_gcl_exec    list execute: entry prefetch (two entries per read), entry queue, current
                     entry, gate states, hold
 vg_tsel_gb          guard band, all classes in parallel
-vg_tsel_cbs         credit-based shapers: line-octet charges from the mPacket word stream
+vg_tsel_cbs         credit-based shapers: line-octet charges from the mPacket word stream,
+                    reservation of the frames granted and not yet charged
 ==================  ==========================================================================
 
 Time representation
@@ -485,8 +486,9 @@ continuation fragment):
 
 So an mPacket of ``D`` data octets in ``n`` words is charged ``n x SEND_SLOPE + 8 x (D + pad +
 CBS_LINE_OVH - 8n)`` bits; with ``SEND_SLOPE = 64 - idle`` per word this is ``8 x (D + pad +
-CBS_LINE_OVH)`` bits on the line less the idleSlope of its ``n`` word cycles, which the rules
-below do not accrue. Every preempted frame pays the overhead once per fragment (each has its
+CBS_LINE_OVH)`` bits on the line less the idleSlope of its ``n`` word cycles and of the
+cycle of its overhead charge (when no word of the class is charged in it), which the rules
+below do not accrue otherwise. Every preempted frame pays the overhead once per fragment (each has its
 own preamble, SMD-S or SMD-C and frag_count, mCRC or FCS and IPG). ``A`` is negative only when
 ``CBS_LINE_OVH`` is below 7 (a partner that counts less than the octets of the last word); the
 charge is then a refund. With the reset value a 64-octet frame (60 octets without FCS) is
@@ -496,14 +498,19 @@ Overhead stage. In the cycle of the registered ``eop`` word (``t + 1``) ``A`` is
 ``CBS_LINE_OVH + 52 - acc`` when padded (the octets of the last word cancel) and
 ``CBS_LINE_OVH + nb - 8`` otherwise, with ``whole && final && acc + nb < 60`` selecting; the
 charge ``8 x A x 2^16`` and its clamp thresholds are registered, and the charge is pending in
-``t + 2``, where it is applied: alone, or together with ``SEND_SLOPE`` if a word of the class is
-charged in that cycle (thresholds for both precomputed). A charge is never pending for longer
-than that cycle, so a new ``eop`` never meets an unapplied one.
+``t + 2``, where it is applied: alone, as ``8 x A x 2^16 - IDLE_SLOPE`` (the overhead octets are
+line time of the transmission, in which the standard's credit moves at sendSlope, so the
+pending cycle accrues its idleSlope as a word cycle does through ``SEND_SLOPE``), or together
+with ``SEND_SLOPE`` if a word of the class is charged in that cycle (that word's
+``SEND_SLOPE`` holds the cycle's idleSlope); thresholds for both are precomputed, and the sign
+of the amount alone, which selects its clamp, is formed in parallel with them. A charge is
+never pending for longer than that cycle, so a new ``eop`` never meets an unapplied one.
 
 Credit rules. Every core cycle, per enabled shaper of class c, the first that applies:
 
 * a word of class c is charged (registered) or an overhead charge is pending: ``credit -=``
-  ``SEND_SLOPE`` (word), the overhead charge (pending), or both;
+  ``SEND_SLOPE`` (word), the overhead charge less ``IDLE_SLOPE`` (pending alone), or
+  ``SEND_SLOPE`` plus the overhead charge (both);
 * else, the gate of c closed: credit frozen;
 * else, the class waits (``txq_q_nonempty[c]``, a frame of c granted and not finished, or a
   class-c word valid on the mPacket stream): ``credit += IDLE_SLOPE``;
@@ -512,9 +519,102 @@ Credit rules. Every core cycle, per enabled shaper of class c, the first that ap
 
 then clamped to ``[-LO_CREDIT, HI_CREDIT]``. The clamp compares run in parallel with the add,
 against thresholds precomputed from the registers (for the overhead charge, from the registered
-charge). ``tsel_credit_ok[c]`` is 0 while an enabled shaper of c has a negative credit. A
-preempted frame pays only for the words it sends, since the merge sends none of it while the
-express frame runs; it waits meanwhile (its record stays in the context FIFO).
+charge). A preempted frame pays only for the words it sends, since the merge sends none of it
+while the express frame runs; it waits meanwhile (its record stays in the context FIFO).
+
+Bounds rewritten. A write of ``CBS_HI_CREDIT`` or ``CBS_LO_CREDIT`` can leave the credit outside
+the new ``[-LO_CREDIT, HI_CREDIT]`` (a loCredit lowered while a long frame's charge has taken
+the credit below the new bound, a hiCredit lowered under a credit gathered behind interference).
+Such a credit is set to the nearer bound in its next update that would change it: below
+``-LO_CREDIT``, in the first cycle with a charge or with the gate open (whether or not the class
+waits); above ``HI_CREDIT``, in the first cycle with a charge (with the gate open and no charge
+the rules above already give ``HI_CREDIT`` while the class waits and 0 when it does not). The
+accrual or charge of that cycle is not applied. With the gate closed and no charge the credit
+stays frozen, out of range, until the gate opens. The compares against the bounds (registered
+one cycle after the write) run in parallel with the rules, so the new bounds hold from the
+second cycle after the write on.
+
+Reservation: frames granted and not yet charged. The selector grants a frame well before its
+words reach the line: a read context is free for the next grant after its last buffer read,
+while the frame still waits in the context's prefetch FIFO, the merge's lane and its output
+register. With the credit alone, several short frames of a shaped class were granted on one
+non-negative credit before the first of them was charged, and the loCredit clamp then dropped
+the excess (a class of 64-octet frames sent up to twice its idleSlope). The standard allows a
+frame to start while the credit is not negative, the credit falling at sendSlope during its
+transmission; the selector's decision comes earlier than the start, so each shaper keeps a
+reservation ``res`` (line octets, 18 bits): the charge its class's granted frames have still to
+pay. A class is allowed only when every enabled shaper of it has ``credit >= 8 x res`` bits:
+the credit it will have when the frames granted before have been charged, less the idleSlope it
+accrues meanwhile (not counted, so the projection is on the low side).
+
+* Grant: in the cycle of the grant register of either context for the shaper's class,
+  ``res += max(len, 60) + CBS_LINE_OVH``, with ``len`` the head length (``txq_q_head_len``) of
+  the cycle before, in which the grant was decided on that head; ``len`` = ``pwr_max_len - 4``
+  (the longest frame) when the head length is unknown (all ones: an open cut-through frame, or
+  a head being reloaded).
+* Charge: every charged word of the class (the registered word) takes 8 octets off, and the
+  word that ends its mPacket also its overhead octets ``A`` (charging rule above): the gross
+  octets of an mPacket, ``D + pad + CBS_LINE_OVH``. For a frame of known length that is not
+  preempted, the reservation is taken off exactly as its charges land, and its last octet with
+  its overhead charge.
+* ``res`` does not go below zero (charges that were not reserved: each further mPacket of a
+  preempted frame pays ``CBS_LINE_OVH`` octets on the credit), and saturates at all ones.
+* Quiet: ``res`` is zero in the cycle after one in which the class has nothing in flight: no
+  grant register of it, no record of it in either context FIFO, no word of it valid on the
+  mPacket stream, none registered for a charge and no overhead charge pending. The merge
+  signals a frame's done when its last word is in its output register, so a frame that has
+  left the context FIFO is on the stream or in the charge stages until its last charge: the
+  class is quiet only when every frame granted has been charged or will never be (returned
+  to its queue, rest of a frame dropped by underrun). This removes the excess of a length
+  reserved at the maximum and of such frames, and of a shaper's enable or class written with
+  frames in flight.
+* Unknown head length: while ``res`` is not zero, a class whose head length is unknown is not
+  allowed, so an unknown length is only ever reserved with nothing else in flight: after a
+  take the next head is known within four cycles (TX queue manager page), and a cut-through
+  frame of a shaped class is granted on ``credit >= 0`` alone and its successor waits until it
+  has been charged and the class is quiet (the grant-to-line latency is not overlapped for it;
+  the credit accrues meanwhile, so its rate is kept).
+* ``res_ok`` (all of this) is registered from the credit, ``res`` and the head-length flag, one
+  cycle behind them. The lag is safe for the frame just granted: in the cycle after its grant
+  its class is in flight (the grant register, then ``txq_X_busy`` for at least one cycle) and
+  masked from both contexts (section "Grant mask and context tracking"), and ``res`` includes it
+  from that cycle on.
+
+``tsel_credit_ok[c]`` is 1 when no enabled shaper of c has a negative credit (the shaper
+module's ``credit_ok``, the sign of the credit) and every enabled shaper of c allows the
+reservation (the shaper module's ``res_ok``).
+
+Why a reservation and not a charge at the grant. The credit stays the line-measured credit of
+the standard: it falls at sendSlope while the class's octets are on the line, ``CBS_CREDIT``
+reads it, and hiCredit and loCredit bound it as the standard defines them. A charge at the grant
+would move the fall of the credit to the grant by the depth of the pipeline, make the loCredit
+clamp act on frames that are not yet sent, and need the line-measured correction of every
+preempted or cut-through frame on the credit itself. The reservation changes only the
+decision, and is corrected on the decision only.
+
+Bounds with the reservation (reasoning, for frames of known length):
+
+* Every frame of the class starts its first charge with ``credit >= 0``, as the standard's
+  transmitAllowed asks: at its grant ``credit >= 8 x res``; the charges that land before its
+  first word are those of the frames granted before it, exactly ``res``, and the class waits all
+  that time, so the credit only gains idleSlope meanwhile (the hiCredit clamp can only hold a
+  credit that is already at hiCredit).
+* Lowest credit: a frame of ``L`` line bits in ``n`` words takes the credit at most ``L - n x
+  idle`` below its start, so it stays at or above ``-(L - n x idle)``; the standard's lowest is
+  ``-L x sendSlope / portRate``. The difference is the idleSlope of the overhead cycles,
+  which the standard counts inside the transmission and the shaper accrues only after the
+  overhead charge has landed (as one amount, two cycles after the last word): at most
+  idleSlope x the line time of ``CBS_LINE_OVH`` octets, with the reset value 3 core cycles at
+  25G and 7.5 at 10G. A loCredit of the standard's value (the largest frame's line bits x
+  sendSlope / portRate) plus that amount is never reached by a frame of known length.
+* Burst: the frames granted in a run after a gate reopens or after higher-priority traffic
+  (credit at most hiCredit) pay at most hiCredit + idleSlope x the run's duration + its last
+  frame: each one is granted on ``credit >= 8 x res``.
+* A preempted frame of ``k`` mPackets pays ``(k - 1) x CBS_LINE_OVH`` octets beyond its
+  reservation: the frames of the class granted behind it may start with a credit that low
+  below zero, until the class is quiet.
+* A returned frame (pause) or one of unknown length keeps its reservation until the class is
+  quiet: the class is held back for that time, never let through early.
 
 Programming: ``IDLE_SLOPE`` is idleSlope in bits per core cycle x 2^16 (idleSlope in bit/s
 divided by 390.625 MHz); each word sent stands for 64 bits, so ``SEND_SLOPE`` = (64 - idle
@@ -570,7 +670,8 @@ one-hot bits. Grant register per context X: ``tsel_X_grant`` rises at the edge a
 which ``pwr_tx_en`` is high, ``pwr_q_stop_tx`` low, ``txq_X_busy`` is low, the context's own grant is not high, its
 FIFO is not full and ``elig_X`` is not zero; ``tsel_X_class`` takes the encoder output.
 
-Eligibility: ``elig = txq_q_nonempty & ~rxm_pause & tsel_gate_open & tsel_credit_ok``.
+Eligibility: ``elig = txq_q_nonempty & ~rxm_pause & tsel_gate_open & tsel_credit_ok``, with
+``tsel_credit_ok`` the shapers' sign and reservation terms (section "Credit-based shapers").
 
 The pause mask acts at the grant only. A frame granted before its class was paused is stopped
 by the merge, which starts no frame of a paused class and has the read context return such a
@@ -684,8 +785,8 @@ these held:
 * no frame granted and not finished in either context FIFO (any class, not only the shaped
   ones: a frame in flight keeps TXMM open anyway, and TXMM open holds TSEL open);
 * every shaper at rest: disabled, or no word charged and no overhead charge pending in the
-  cycle and either its class's gate closed (the credit is frozen) or nothing waiting with a
-  credit of zero. A credit that would change (a shaper recovering a negative credit, or a
+  cycle, no reservation, ``res_ok`` high, and either its class's gate closed (the credit is
+  frozen) or nothing waiting with a credit of zero. A credit that would change (a shaper recovering a negative credit, or a
   positive credit going to zero) keeps the selector not idle, so credits freeze while stopped
   only when at rest;
 * no word valid on the mPacket stream (``txmm_valid``), so that the charges of the last words
@@ -760,7 +861,19 @@ The bound checkers (``dv/sva``) are written from this list.
   registered last word of an mPacket (the checker's word inputs are the sent class-traffic
   words of the mPacket stream, split by ``txmm_pmac``); ``credit_ok[c]`` is 0
   exactly while an enabled shaper of class c is negative. ``rest`` (to the idle rule) is 1
-  exactly when no enabled shaper's credit would change in the cycle.
+  exactly when no enabled shaper's credit, reservation or ``res_ok`` register would change in
+  the cycle. After a write of hiCredit or loCredit the credit is within the new bounds from its
+  first update with the gate open or with a charge.
+* Reservation (``vg_tsel_cbs``, one per shaper): unsigned, 18 bits (line octets). Rises only in
+  the cycle of a grant register (either context) of the shaper's class, by ``max(len, 60) +
+  CBS_LINE_OVH`` (len from the head length of the cycle before, ``pwr_max_len - 4`` when all
+  ones); falls only by the gross octets of a charged word of the class (8, and with its
+  mPacket end its overhead octets ``A``), floored at 0; zero in the cycle after one in which
+  the class has no grant register, no record in a context FIFO, no word valid on the stream
+  and no charge registered or pending, and while the shaper is disabled. ``res_ok[c]`` is 0
+  exactly in the cycle after one in which an enabled shaper of c had a non-zero reservation
+  and either an unknown head length (of the cycle before) or a credit below 8 x reservation
+  bits. The selector's ``tsel_credit_ok`` is ``credit_ok & res_ok``.
 * Grants: each ``tsel_X_grant`` is one cycle, never in two consecutive cycles, never while
   ``txq_X_busy``, ``pwr_tx_en`` low or ``pwr_q_stop_tx`` high; the one-hot select of each
   priority encoder has at most one bit, and ``tsel_X_class`` is its index.
@@ -780,6 +893,9 @@ head length to guard-band result         octets (add), ns (shift-add), compare: 
 prefetch                                 issue, RAM, output register, queue (two entries)
 mPacket word to credit                   word register, credit register
 mPacket end to overhead charge           word register, charge register, credit register
+grant or charge to reservation           reservation register (the grant register, or the
+                                         word register, is its input)
+credit, reservation to eligibility       ``res_ok`` register (credit sign: none)
 =======================================  ======================================================
 
 Timing of this tree (``make synth CFG=sensor`` on the commit that brought the pair reads, the
@@ -840,8 +956,15 @@ See ``doc/registers.rst`` (tsel window) for every register.
 Deviations from the interface page and the standard
 ----------------------------------------------------
 
-* ``txq_q_head_len`` is used by the guard band; ``tsel_hold_req``, ``txmm_exp_done`` and
-  ``txmm_pre_done`` as on the interface page.
+* ``txq_q_head_len`` is used by the guard band and by the shapers' reservation;
+  ``tsel_hold_req``, ``txmm_exp_done`` and ``txmm_pre_done`` as on the interface page.
+* The standard's transmitAllowed (credit not negative) is decided at the start of a frame on
+  the line; the selector decides at the grant, ahead of the line, and asks for a credit that
+  covers the reservation of the frames granted before (section "Credit-based shapers"), so a
+  frame of known length starts on the line with a credit that is not negative, as in the
+  standard, and can start up to the grant-to-line latency later than the standard would start
+  it when the credit becomes enough only during the frame before it (the credit keeps accruing
+  meanwhile).
 * The selector also observes the mPacket word stream from the merge to the framer
   (``txmm_valid``, ``txfr_ready``, ``txmm_nbytes``, ``txmm_sop``, ``txmm_eop``, ``txmm_smd``,
   ``txmm_cont``, ``txmm_final``, ``txmm_pmac``, ``txmm_fc``, ``txmm_class``) to charge the
@@ -850,9 +973,10 @@ Deviations from the interface page and the standard
 * The shapers count line time in whole core cycles and octets: the IPG is charged at its
   average (12 octets, the deficit idle count), not per frame as the framer inserts it; the
   preamble, SFD/SMD, FCS/mCRC and IPG octets are one register, ``CBS_LINE_OVH``, for every
-  mPacket. idleSlope accrues in the overhead cycles only while the class waits (the standard
-  counts the whole transmission at sendSlope); the difference is at most the idleSlope of the
-  overhead cycles of the last frame of a backlog.
+  mPacket. idleSlope accrues in the cycle of the overhead charge always and in the other
+  overhead cycles only while the class waits (the standard counts the whole transmission at
+  sendSlope); the difference is at most the idleSlope of the overhead cycles of the last frame
+  of a backlog.
 * A software hold (``TXMM_CTRL.HOLD``) blocks preemptable grants while preemption is active
   also when no schedule runs.
 * Durations are integer ns below one second (the standard allows a rational cycle time).

@@ -50,3 +50,8 @@ localparam [2:0] VG_TSEL_GB_SETTLE = 3'd6;
 localparam integer VG_TSEL_CR_W = 40;
 localparam integer VG_TSEL_CR_FRAC = 16;
 localparam integer VG_TSEL_SLOPE_W = 23;
+// Shaper reservation: line octets of frames granted and not yet charged (at most the context
+// FIFO's eight records and one grant of at most 16383 + 255 octets each), and the head length
+// of a frame not yet known (txq: all ones).
+localparam integer VG_TSEL_CBS_RES_W = 18;
+localparam [13:0] VG_TSEL_LEN_UNKNOWN = 14'h3fff;

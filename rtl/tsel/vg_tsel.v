@@ -428,38 +428,50 @@ module vg_tsel #(
     .line_oct      (line_oct)
   );
 
-  wire [NC-1:0] tsel_credit_ok;
+  // The shapers allow a class when no enabled shaper of it is negative (cbs_sign_ok) and each
+  // covers the reserved charge of the class's frames granted and not yet charged (cbs_res_ok).
+  wire [NC-1:0] cbs_sign_ok;
+  wire [NC-1:0] cbs_res_ok;
+  wire [NC-1:0] tsel_credit_ok = cbs_sign_ok & cbs_res_ok;
   wire          cbs_rest;
 
   vg_tsel_cbs #(
     .NUM_CLASSES(NC),
     .NUM_CBS    (NUM_CBS)
   ) u_cbs (
-    .clk       (clk_core),
-    .rst_n     (dp_rst_core_n),
-    .cbs_en    (cbs_en),
-    .cbs_class (cbs_class),
-    .cbs_idle  (cbs_idle),
-    .cbs_send  (cbs_send),
-    .cbs_hi    (cbs_hi),
-    .cbs_lo    (cbs_lo),
-    .line_ovh  (cbs_line_ovh),
-    .mm_valid  (txmm_valid),
-    .mm_ready  (txfr_ready),
-    .mm_nbytes (txmm_nbytes),
-    .mm_sop    (txmm_sop),
-    .mm_eop    (txmm_eop),
-    .mm_smd    (txmm_smd),
-    .mm_cont   (txmm_cont),
-    .mm_final  (txmm_final),
-    .mm_pmac   (txmm_pmac),
-    .mm_fc     (txmm_fc),
-    .mm_class  (txmm_class),
-    .waiting_q (txq_q_nonempty | pres_exp | pres_pre),
-    .gate_state(gates_now & ~{NC{pwr_q_stop_tx}}),
-    .credit_ok (tsel_credit_ok),
-    .credit_rd (cbs_credit),
-    .rest      (cbs_rest)
+    .clk            (clk_core),
+    .rst_n          (dp_rst_core_n),
+    .cbs_en         (cbs_en),
+    .cbs_class      (cbs_class),
+    .cbs_idle       (cbs_idle),
+    .cbs_send       (cbs_send),
+    .cbs_hi         (cbs_hi),
+    .cbs_lo         (cbs_lo),
+    .line_ovh       (cbs_line_ovh),
+    .mm_valid       (txmm_valid),
+    .mm_ready       (txfr_ready),
+    .mm_nbytes      (txmm_nbytes),
+    .mm_sop         (txmm_sop),
+    .mm_eop         (txmm_eop),
+    .mm_smd         (txmm_smd),
+    .mm_cont        (txmm_cont),
+    .mm_final       (txmm_final),
+    .mm_pmac        (txmm_pmac),
+    .mm_fc          (txmm_fc),
+    .mm_class       (txmm_class),
+    .waiting_q      (txq_q_nonempty | pres_exp | pres_pre),
+    .gate_state     (gates_now & ~{NC{pwr_q_stop_tx}}),
+    .grant_exp      (exp_grant_q),
+    .grant_exp_class(tsel_exp_class),
+    .grant_pre      (pre_grant_q),
+    .grant_pre_class(tsel_pre_class),
+    .head_len       (txq_q_head_len),
+    .max_len        (pwr_max_len),
+    .in_ctx         (pres_exp | pres_pre),
+    .credit_ok      (cbs_sign_ok),
+    .res_ok         (cbs_res_ok),
+    .credit_rd      (cbs_credit),
+    .rest           (cbs_rest)
   );
 
   // ---------------------------------------------------------------------------------------

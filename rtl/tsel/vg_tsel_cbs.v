@@ -1,54 +1,64 @@
 // vg_tsel_cbs: credit-based shapers of the transmission selector.
 //
 // Function: NUM_CBS shapers, each mapped by register to one class. Credit in fixed point
-// (24 integer bits, signed, and 16 fraction bits), updated every core cycle. Charges come from
-// the mPacket word stream of the merge to the framer: SEND_SLOPE for every class word sent
-// (mm_valid && mm_ready; MAC control, verify and respond mPackets are not class traffic), and
-// at an mPacket's last word an overhead charge of 8 x (LINE_OVH + padding - unused octets of
-// that word) bits, so that a class pays for every octet the framer puts on the line. Without
-// a charge: frozen while the class's gate is closed; plus IDLE_SLOPE while the class waits
-// (queued, granted and not finished, or a word of it valid on the stream) or, up to zero,
-// while the credit is negative; zero when nothing waits and the credit is positive. Every
-// result is clamped to [-LO_CREDIT, HI_CREDIT] by compares against precomputed thresholds, in
-// parallel with the add. credit_ok[c] is low while an enabled shaper of class c has a negative
-// credit. rest: no enabled shaper's credit would change in this cycle.
-// Latency: the sent word is registered once (cycle t + 1) and charged there; its overhead is
-// formed in t + 1, registered, and charged in t + 2 (with a word charge of that cycle if
-// any); credit_ok is the credit register's sign. Handshakes: none (the stream is observed).
+// (24 integer bits, signed, and 16 fraction bits): SEND_SLOPE for every class word sent on the
+// merge-to-framer stream and, at an mPacket's last word, 8 x (LINE_OVH + padding - unused
+// octets of that word) bits; else frozen while the gate is closed, plus IDLE_SLOPE while the
+// class waits or (up to zero) while negative, zero when nothing waits; clamped to
+// [-LO_CREDIT, HI_CREDIT] by precomputed thresholds, and a credit outside them (registers
+// rewritten) is set to the nearer bound at its next update. Reservation: line octets of the
+// class's frames granted and not yet charged (+ max(len, 60) + LINE_OVH at the grant, - the
+// gross octets of each charged word and mPacket end), zero when the class has nothing in
+// flight. credit_ok[c]: no enabled shaper of c is negative. res_ok[c]: every enabled shaper of
+// c has no reservation, or a known head length and credit >= 8 x reservation bits.
+// rest: no shaper state would change in this cycle.
+// Latency: the sent word is registered once (t + 1) and charged there; its overhead is formed
+// in t + 1 and charged in t + 2; credit_ok is the credit register's sign; res_ok is registered
+// from the credit and reservation registers (one cycle behind them). Handshakes: none (the
+// stream and the grant registers are observed).
 module vg_tsel_cbs #(
   parameter integer NUM_CLASSES = 8,
   parameter integer NUM_CBS     = 4
 ) (
   // Clock and datapath reset
-  input  wire                   clk,
-  input  wire                   rst_n,
+  input  wire                      clk,
+  input  wire                      rst_n,
   // Shaper registers
-  input  wire [    NUM_CBS-1:0] cbs_en,
-  input  wire [  NUM_CBS*3-1:0] cbs_class,
-  input  wire [ NUM_CBS*23-1:0] cbs_idle,
-  input  wire [ NUM_CBS*23-1:0] cbs_send,
-  input  wire [ NUM_CBS*23-1:0] cbs_hi,
-  input  wire [ NUM_CBS*23-1:0] cbs_lo,
-  input  wire [            7:0] line_ovh,
+  input  wire [       NUM_CBS-1:0] cbs_en,
+  input  wire [     NUM_CBS*3-1:0] cbs_class,
+  input  wire [    NUM_CBS*23-1:0] cbs_idle,
+  input  wire [    NUM_CBS*23-1:0] cbs_send,
+  input  wire [    NUM_CBS*23-1:0] cbs_hi,
+  input  wire [    NUM_CBS*23-1:0] cbs_lo,
+  input  wire [               7:0] line_ovh,
   // mPacket word stream, merge to framer (observed)
-  input  wire                   mm_valid,
-  input  wire                   mm_ready,
-  input  wire [            3:0] mm_nbytes,
-  input  wire                   mm_sop,
-  input  wire                   mm_eop,
-  input  wire [            7:0] mm_smd,
-  input  wire                   mm_cont,
-  input  wire                   mm_final,
-  input  wire                   mm_pmac,
-  input  wire                   mm_fc,
-  input  wire [            2:0] mm_class,
+  input  wire                      mm_valid,
+  input  wire                      mm_ready,
+  input  wire [               3:0] mm_nbytes,
+  input  wire                      mm_sop,
+  input  wire                      mm_eop,
+  input  wire [               7:0] mm_smd,
+  input  wire                      mm_cont,
+  input  wire                      mm_final,
+  input  wire                      mm_pmac,
+  input  wire                      mm_fc,
+  input  wire [               2:0] mm_class,
   // Class state: queued or granted and not finished; gate state
-  input  wire [NUM_CLASSES-1:0] waiting_q,
-  input  wire [NUM_CLASSES-1:0] gate_state,
+  input  wire [   NUM_CLASSES-1:0] waiting_q,
+  input  wire [   NUM_CLASSES-1:0] gate_state,
+  // Grants (registers before the run mask), head lengths, frames in the context FIFOs
+  input  wire                      grant_exp,
+  input  wire [               2:0] grant_exp_class,
+  input  wire                      grant_pre,
+  input  wire [               2:0] grant_pre_class,
+  input  wire [NUM_CLASSES*14-1:0] head_len,
+  input  wire [              13:0] max_len,
+  input  wire [   NUM_CLASSES-1:0] in_ctx,
   // Results
-  output wire [NUM_CLASSES-1:0] credit_ok,
-  output wire [ NUM_CBS*32-1:0] credit_rd,
-  output wire                   rest
+  output wire [   NUM_CLASSES-1:0] credit_ok,
+  output wire [   NUM_CLASSES-1:0] res_ok,
+  output wire [    NUM_CBS*32-1:0] credit_rd,
+  output wire                      rest
 );
   `include "vg_tsel_impl.vh"
   `include "vg_mac.vh"
@@ -60,6 +70,10 @@ module vg_tsel_cbs #(
   localparam integer OVW = 10;
   // Octets to credit: 8 bits per octet and 16 fraction bits.
   localparam integer OCT_SHIFT = 3 + VG_TSEL_CR_FRAC;
+  // Reservation in line octets: at most the context FIFO's records and one grant, each at
+  // most 16383 + 255 octets; the update is formed with a sign bit.
+  localparam integer RW = VG_TSEL_CBS_RES_W;
+  localparam integer RI = CRW - VG_TSEL_CR_FRAC;  // integer bits of the credit
 
   generate
     if (NUM_CLASSES < 2 || NUM_CLASSES > 8) begin : g_check_classes
@@ -160,21 +174,15 @@ module vg_tsel_cbs #(
     end
   end
 
-  reg [CRW-1:0] chg_e_q;  // overhead charge of the mPacket that ended in the previous cycle
-
-  always @(posedge clk) begin
-    if (ovh_ev) begin
-      chg_e_q <= chg_e_w;
-    end
-  end
-
   // ---------------------------------------------------------------------------------------
   // Shapers
   // ---------------------------------------------------------------------------------------
-  wire [NC-1:0] blocked[0:NS];
+  wire [NC-1:0] blocked [0:NS];
+  wire [NC-1:0] rblocked[0:NS];
   wire [NS-1:0] rest_s;
 
-  assign blocked[0] = {NC{1'b0}};
+  assign blocked[0]  = {NC{1'b0}};
+  assign rblocked[0] = {NC{1'b0}};
 
   genvar gs;
   generate
@@ -194,6 +202,7 @@ module vg_tsel_cbs #(
       reg         [CRW-1:0] up_lim_q;  // hi - idle: above it the rise clamps at hi
       reg         [CRW-1:0] dn_lim_q;  // -lo + send: below it the fall clamps at -lo
       reg         [CRW-1:0] zero_lim_q;  // -idle: above it a negative credit reaches zero
+      reg         [CRW-1:0] lo_mi_q;  // -lo - idle
       reg         [CRW-1:0] hi_send_q;  // hi + send
       reg         [CRW-1:0] hi_q;
       reg         [CRW-1:0] lo_neg_q;
@@ -205,24 +214,32 @@ module vg_tsel_cbs #(
         up_lim_q   <= hi - idle;
         dn_lim_q   <= lo_neg + send;
         zero_lim_q <= {CRW{1'b0}} - idle;
+        lo_mi_q    <= lo_neg - idle;
         hi_send_q  <= hi + send;
         hi_q       <= hi;
         lo_neg_q   <= lo_neg;
       end
 
       // Overhead charge of this shaper's class, pending in the cycle after the registered
-      // end word: the amount alone (e) and with a word charge (we), each with its threshold.
-      // A positive amount clamps at -lo (threshold -lo + amount), a negative one (a refund,
-      // LINE_OVH below 7) at hi (threshold hi + amount).
+      // end word: the amount alone (n) and with a word charge (we), each with its threshold.
+      // The overhead octets are line time of the transmission, in which the standard's credit
+      // moves at sendSlope: alone, the pending cycle accrues its idleSlope (amount less
+      // IDLE_SLOPE), as a word cycle does through SEND_SLOPE; with a word, the word's
+      // SEND_SLOPE holds the cycle's idleSlope. A positive amount clamps at -lo (threshold -lo +
+      // amount), a negative one (a refund) at hi (threshold hi + amount); the sign of the net
+      // amount alone and both thresholds are formed in parallel.
       wire ovh_mine = ovh_ev && (w_cls == cls);
+      wire [CRW-1:0] chg_n_w = chg_e_w - idle;
+      wire n_neg = $signed(chg_e_w) < $signed(idle);
       wire [CRW-1:0] chg_we_w = send + chg_e_w;
-      wire [CRW-1:0] lim_e_w = chg_e_w[CRW-1] ? (hi_q + chg_e_w) : (lo_neg_q + chg_e_w);
+      wire [CRW-1:0] lim_e_w = n_neg ? (up_lim_q + chg_e_w) : (lo_mi_q + chg_e_w);
       wire [CRW-1:0] lim_we_w = chg_we_w[CRW-1] ? (hi_send_q + chg_e_w) : (dn_lim_q + chg_e_w);
       reg pend_q;
+      reg [CRW-1:0] chg_n_q;
       reg [CRW-1:0] chg_we_q;
       reg [CRW-1:0] lim_e_q;
       reg [CRW-1:0] lim_we_q;
-      wire [CRW-1:0] amt = taken ? chg_we_q : chg_e_q;
+      wire [CRW-1:0] amt = taken ? chg_we_q : chg_n_q;
       wire [CRW-1:0] lim = taken ? lim_we_q : lim_e_q;
       wire signed [CRW-1:0] lim_s = lim;
 
@@ -236,15 +253,27 @@ module vg_tsel_cbs #(
 
       always @(posedge clk) begin
         if (ovh_mine) begin
+          chg_n_q  <= chg_n_w;
           chg_we_q <= chg_we_w;
           lim_e_q  <= lim_e_w;
           lim_we_q <= lim_we_w;
         end
       end
 
+      // A credit outside [-lo, hi] (hiCredit or loCredit rewritten) is set to the nearer
+      // bound in its next update with a charge or, below -lo, with the gate open; with the gate
+      // closed and no charge it stays frozen. The compares run in parallel with the rules.
+      wire charge = pend_q || taken;
+      wire below = cr_s < $signed(lo_neg_q);
+      wire above = cr_s > $signed(hi_q);
+
       always @* begin
         if (!en) begin
           credit_d = {CRW{1'b0}};
+        end else if (below && (charge || gate_c)) begin
+          credit_d = lo_neg_q;
+        end else if (above && charge) begin
+          credit_d = hi_q;
         end else if (pend_q && amt[CRW-1]) begin
           credit_d = (cr_s > lim_s) ? hi_q : (credit_q - amt);
         end else if (pend_q) begin
@@ -270,19 +299,85 @@ module vg_tsel_cbs #(
         end
       end
 
+      // -----------------------------------------------------------------------------------
+      // Reservation: line octets of this class's frames granted and not yet charged
+      // -----------------------------------------------------------------------------------
+      // The grant of cycle t was decided in t - 1 on the head frame of t - 1, whose length
+      // cost_q holds in t (the head of a class changes by a grant of it, and a class is not
+      // granted in the cycle after its grant: in flight, section "Grant mask"). A head of
+      // unknown length (an open cut-through frame, or a head being reloaded) is reserved at
+      // the longest frame. Every charged word takes 8 octets off and an mPacket end its
+      // overhead octets, so a frame of known length is taken off exactly when its last
+      // charge lands; a preempted frame's further mPacket overheads are charged on the
+      // credit but were not reserved (the floor at zero keeps them from going negative).
+      // With nothing of the class in flight (no grant, no record in a context FIFO, no word
+      // on the stream or in the charge stages) the reservation is zero: this removes the
+      // excess of a length reserved at the maximum, of a frame ended by underrun and of
+      // frames returned to their queues.
+      wire [13:0] hl = cls_ok ? head_len[cls*14+:14] : VG_TSEL_LEN_UNKNOWN;
+      wire known = (hl != VG_TSEL_LEN_UNKNOWN);
+      wire [13:0] d_oct = known ? hl : (max_len - 14'd4);
+      wire [13:0] d_pad = (d_oct < VG_TSEL_GB_MIN_LEN) ? VG_TSEL_GB_MIN_LEN : d_oct;
+      wire [RW-1:0] cost_w = {{(RW - 14) {1'b0}}, d_pad} + {{(RW - 8) {1'b0}}, line_ovh};
+      reg [RW-1:0] cost_q;
+      reg known_q;
+      reg [RW-1:0] res_q;
+      reg [RW-1:0] res_d;
+      reg rok_q;
+      wire              g_mine = cls_ok && ((grant_exp && (grant_exp_class == cls)) ||
+          (grant_pre && (grant_pre_class == cls)));
+      wire on_stream = mm_valid && trf && (mm_class == cls);
+      wire quiet = !(|(in_ctx & cls_dec)) && !g_mine && !on_stream && !charge;
+      // Gross octets charged in this cycle: the registered word, and with its mPacket end
+      // the overhead octets A (ovh_mine implies taken).
+      wire [OVW-1:0] sub_o = ovh_mine ? (a_oct + 10'd8) : 10'd8;
+      wire [RW+1:0] r_add = {2'd0, res_q} + (g_mine ? {2'd0, cost_q} : {(RW + 2) {1'b0}});
+      wire [RW+1:0] r_nxt = r_add - (taken ? {{(RW + 2 - OVW) {1'b0}}, sub_o} : {(RW + 2) {1'b0}});
+      // Credit integer part against 8 x the reservation, both as RI + 1 bit signed values.
+      wire signed [RI:0] cr_int = {cr_s[CRW-1], cr_s[CRW-1:VG_TSEL_CR_FRAC]};
+      wire signed [RI:0] res_bits = {{(RI - RW - 2) {1'b0}}, res_q, 3'd0};
+      wire rok_d = !en || (res_q == {RW{1'b0}}) || (known_q && (cr_int >= res_bits));
+
+      always @(posedge clk) begin
+        cost_q  <= cost_w;
+        known_q <= known;
+      end
+
+      always @* begin
+        if (!en || quiet || r_nxt[RW+1]) begin
+          res_d = {RW{1'b0}};
+        end else if (r_nxt[RW]) begin
+          res_d = {RW{1'b1}};
+        end else begin
+          res_d = r_nxt[RW-1:0];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          res_q <= {RW{1'b0}};
+          rok_q <= 1'b1;
+        end else begin
+          res_q <= res_d;
+          rok_q <= rok_d;
+        end
+      end
+
       assign credit_rd[gs*32+:32] = credit_q[CRW-1:8];
-      assign rest_s[gs] = !en || (!taken && !pend_q &&
+      assign rest_s[gs] = !en || (!charge && (res_q == {RW{1'b0}}) && rok_q &&
           (!gate_c || (!wait_c && (credit_q == {CRW{1'b0}}))));
 
       genvar gc;
       for (gc = 0; gc < NC; gc = gc + 1) begin : g_blk
         assign blocked[gs+1][gc] = blocked[gs][gc] ||
             (en && ({29'd0, cls} == gc) && credit_q[CRW-1]);
+        assign rblocked[gs+1][gc] = rblocked[gs][gc] || (en && ({29'd0, cls} == gc) && !rok_q);
       end
     end
   endgenerate
 
   assign credit_ok = ~blocked[NS];
+  assign res_ok    = ~rblocked[NS];
   assign rest      = &rest_s;
 
 endmodule
