@@ -6,4 +6,3 @@ cbs_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 cbs_25g_PLUSARGS = +TEST=cbs_25g
 cbs_25g_SEEDS    = 1
 cbs_25g_COST     = 119
-cbs_25g_KNOWN_ISSUE = shaped classes exceed idleSlope in the 64- and 128-octet size phases (91 and 50 % above at 25G, 99 and 55 % at 10G, loCredit from the phase frame per 802.1Q Annex L; the design grants queued short frames on one non-negative credit, README); in the 9216-octet phase classes 5 and 4 get 22 to 41 % less (each exactly 19 frames: most likely the test's single host stream not keeping them backlogged); 1518, the mix and the gate phase are within hiCredit + loCredit + one frame

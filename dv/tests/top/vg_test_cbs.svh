@@ -80,19 +80,46 @@ class vg_test_cbs extends vg_test_ptp_base;
     return $urandom_range(1518, 64);
   endfunction
 
-  // Frames kept outstanding per class: one for frames above 600 octets on the sensor port
-  // (4 KB TX buffer) and above 2000 on the gateway, else three.
-  function int depth(int len);
-    if (env.num_classes < 8) return (len > 600) ? 1 : 3;
-    return (len > 2000) ? 1 : 3;
+  // Frames kept outstanding per class (handed to the host driver and not yet matched on the
+  // line, so frames still waiting in the driver's queue count): one for frames above 600 octets
+  // on the sensor port (4 KB TX buffer) and above 2000 on the gateway; else three, and for a
+  // shaped class as many as its idleSlope sends in 2 us if that is more, so that the class
+  // stays backlogged while its refill waits behind the other classes' frames in the single
+  // host stream (a 64-octet frame of a class at 16 % of 25G leaves every 66 cycles).
+  function int depth(int c, int len);
+    int n = 3;
+    if (env.num_classes < 8 && len > 600) return 1;
+    if (env.num_classes == 8 && len > 2000) return 1;
+    foreach (shaped_cls[k])
+      if (shaped_cls[k] == c) begin
+        int nr = int'($ceil(781.25 * idle[k] / line_cost(len)));
+        if (nr > n) n = nr;
+      end
+    return n;
+  endfunction
+
+  int sent_n[8];   // frames of each class handed to the driver by traffic()
+  int base_m[8];   // frames of each class matched on the line before traffic() started
+
+  function int outstanding(int c);
+    return sent_n[c] - (env.sb_line.per_class_matched[c] - base_m[c]);
   endfunction
 
   // Every 40 cycles (at most two frames a class, the driver's queue at most six deep): the
   // shaped classes first, highest first, then the unshaped ones below, so that the unshaped
-  // classes, which take what the line leaves, never keep a shaped class from its refill.
+  // classes, which take what the line leaves, never keep a shaped class from its refill. The
+  // outstanding frames of a class include those still in the driver's queue: counting only
+  // the frames the host bus has passed let a slow shaped class (and the interference) pile
+  // frames up in the queue while the driver was stalled, and 9216-octet frames of the slowest
+  // class then filled the TX buffer and held the single host stream (TREADY low) for tens of
+  // microseconds, so that the other classes ran dry.
   task traffic();
     int last_len[8];
-    foreach (last_len[c]) last_len[c] = 64;
+    foreach (last_len[c]) begin
+      last_len[c] = 64;
+      sent_n[c]   = 0;
+      base_m[c]   = env.sb_line.per_class_matched[c];
+    end
     while (keep_busy) begin
       begin
         for (int c = env.num_classes - 1; c >= 0; c--) begin
@@ -100,19 +127,22 @@ class vg_test_cbs extends vg_test_ptp_base;
           if (c == intf_cls) continue;
           for (int j = 0; j < 2; j++) begin
             if (env.tx_drv.req.num() >= 6) break;
-            if (env.sb_line.exp_q[c].size() >= depth(last_len[c])) break;
+            if (outstanding(c) >= depth(c, last_len[c])) break;
             len = is_shaped(c) ? shaped_len() : $urandom_range(508, 64);
             last_len[c] = len;
+            sent_n[c]++;
             send(make_frame(len - 4, 3'(c), VG_TSCMD_NONE));
           end
         end
         // Interference: about intf_pct of the line in frames of up to 1518 octets (508 on
         // the sensor port with large shaped frames, so that the buffer holds both).
-        if (intf_cls >= 0 && env.sb_line.exp_q[intf_cls].size() < 2) begin
+        if (intf_cls >= 0 && outstanding(intf_cls) < 2) begin
           int  len = $urandom_range((env.num_classes < 8 && phase_len > 600) ? 508 : 1518, 64);
           real p = intf_pct / 100.0 * 40.0 * line_bits / (8.0 * (len + 20));
-          if ($urandom_range(9999) < int'(p * 10000.0))
+          if ($urandom_range(9999) < int'(p * 10000.0)) begin
+            sent_n[intf_cls]++;
             send(make_frame(len - 4, 3'(intf_cls), VG_TSCMD_NONE));
+          end
         end
       end
       env.g_core.wait_cycles(40);
