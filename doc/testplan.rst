@@ -1368,10 +1368,11 @@ pipeline on top.
        Each phase: the line bits of each shaped class within hiCredit + loCredit + one frame
        of idleSlope x W, and the burst bound. Gate phase (300 us, mix up to 1518: a two-entry
        list opening the shaped classes' gates half of every 10 us cycle): the line bits within
-       the bound of idleSlope x the open cycles; the schedule checker on every frame. All
-       three are known issues (README): the 64- and 128-octet phases exceed idleSlope (the
-       design grants queued short frames on one non-negative credit), and on the gateway the
-       9216-octet phase falls short for classes 5 and 4 (most likely the test's host supply).
+       the bound of idleSlope x the open cycles; the schedule checker on every frame. Host
+       supply: a class's outstanding frames count from the hand-over to the host driver to the
+       match on the line, at most one of above 2000 octets (gateway) or 600 (sensor port), else
+       three or, for a shaped class, as many as its idleSlope sends in 2 us. All three pass on
+       seed 1.
      - none
      - ``cbs_bw_err_max_pct``, ``cbs_bw_err_pct_<size>``, ``cbs_bw_err_pct_mix`` (no target;
        the check is the bound above)
@@ -1382,8 +1383,8 @@ pipeline on top.
        cuts the shaped frames and each fragment is charged its own overhead (a continuation
        counts for the class of the frame it continues). Size phases 1518 and 9216 (sensor port
        508 and 1518) and the mix; no gate phase. Line scoreboard behind the mPacket checker.
-       ``cbs_preempt_25g`` is a known issue (9216-octet phase short, as above);
-       ``sensor_cbs_preempt_10g`` passes.
+       ``cbs_preempt_25g`` passes on seed 1; ``sensor_cbs_preempt_10g`` is run on seed 1
+       as well.
      - none
      - as above
    * - credit-based shaper credit bounds and burst

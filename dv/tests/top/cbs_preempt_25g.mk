@@ -7,4 +7,3 @@ cbs_preempt_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 cbs_preempt_25g_PLUSARGS = +TEST=cbs_25g +CBS_PREEMPT
 cbs_preempt_25g_SEEDS    = 1
 cbs_preempt_25g_COST     = 200
-cbs_preempt_25g_KNOWN_ISSUE = the preemptable shaped classes 5, 4, 3 get 14 to 50 % less than idleSlope in the 9216-octet phase (the same shortfall as cbs_25g and cbs_10g without preemption: most likely the test's single host stream not keeping 9216-octet frames backlogged); the 1518 phase and the mix are within the bound

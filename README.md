@@ -172,7 +172,7 @@ from `make synth` runs of commit a9067b5.
 | Pause of a preemptable class with frames granted and waiting behind express traffic, or suspended (PAUSE and PFC, gating off and on) | worst start of the paused class after the pause frame, PAUSE, gating off / on, seeds 1 and 2: 25G 3569, 3693 / 3631, 3445 bit times; 10G 3587, 3649 / 3525, 3649; sensor port 10G 3091, 3277 / 3091, 2905; PFC: no frame of the paused class started in its pause; the other preemptable class never blocked, every suspended frame resumed | 80 quanta (40,960 bit times) at 25G, 60 quanta (30,720) at 10G | `make test-fc_granted_25g`, `make test-fc_granted_10g`, `make test-fc_sensor_granted_10g` |
 | Worst reaction to a received PAUSE / PFC (latest start of a paused class after the frame's last bit, at the PMA interfaces) | PAUSE 25G 3445 bit times (seeds 1, 2), 10G 4705 (earlier tree, not rerun); PFC 25G 3632 (seeds 1-3), sensor port PFC 10G 2843 (seeds 1, 2); sensor port mixed power test with preemption 3289 (seed 1; 3159 ns before the merge looked at the pause vector); runs of this branch, not of `.ci/run` | 80 quanta (40,960 bit times) at 25G, 60 quanta (30,720) at 10G | `make test-fc_rx_pause_25g`, `make test-fc_rx_pause_10g`, `make test-fc_rx_pfc_25g`, `make test-fc_sensor_rx_pfc_10g`, `make test-sensor_pwr_mix_10g` |
 | Lossless class with the integration guide's thresholds, host RX stalled | tail drops 0; fill 118 / 113 pages of 184 (gateway), 19 of 26 (sensor port) | no tail drop | `make test-fc_tx_xoff_25g`, `make test-fc_sensor_tx_xoff_10g` |
-| Credit-based shaper bandwidth against idleSlope, line bits | 1518-octet frames 2.5 % (25G), 2.6 % (gateway 10G), 1.2 % (sensor port); gate phase 1.0 % / 4.7 % / 1.4 %; 64-octet frames 91 % / 99 % / 48 % above and 128-octet frames 50 % / 55 % above on the gateway (known issues); burst from hiCredit 3 frames as the model gives, credit held at hiCredit and -loCredit | within hiCredit + loCredit + one frame over the window | `make test-cbs_25g`, `make test-cbs_10g`, `make test-sensor_cbs_10g`, `make test-cbs_credit_25g` |
+| Credit-based shaper bandwidth against idleSlope, line bits (worst class per phase, seed 1) | 25G: 64-octet 0.79 %, 128 0.24 %, 1518 2.5 %, 9216 2.6 %, mix 6.4 %, gate phase 3.1 %; gateway 10G: 0.33 / 0.69 / 2.6 / 23.1 / 21.5 / 6.4 %; sensor port: 64 0.26 %, 128 0.03 %, 508 0.51 %, 1518 1.6 %, mix 0.76 %, gate 0.07 %; preempted classes (25G): 1518 1.6 %, 9216 1.5 %, mix 9.8 %; burst from hiCredit 3 frames as the model gives, credit held at hiCredit and -loCredit | within hiCredit + loCredit + one frame over the window (per class: 2.2 % to 261 % of idleSlope x W) | `make test-cbs_25g`, `make test-cbs_10g`, `make test-sensor_cbs_10g`, `make test-cbs_preempt_25g`, `make test-cbs_credit_25g` |
 | Statistics initialization after a datapath reset | every counter equal to the model with events from the first cycles after the register reset and a soft reset; `INIT_DONE` read 1 at most 91 (gateway) / 92 (sensor port) core cycles after the release | within 1,344 core cycles | `make test-stats_reset_25g`, `make test-sensor_stats_reset_10g` |
 | Statistics under random traffic with snapshot and clear, and over-rate bursts | 113 counters equal to the model in every round; over-rate bursts counted (`STATS_OVF_COUNT`) and flagged | every counter exact; no silent loss | `make test-stats_overrate`, `make test-stats_rmw` |
 | Clock gating: every gated clock off after the block goes idle (reset hold 16) | `cg_off_cycles_max` 30 / 29 core cycles (seeds 1, 2); sensor port 10G 29; one short received frame 30 (25G), 29 (10G), 30 (sensor port); receive-only traffic with `MERGE_EN` 34; with preemption, PFC and interrupt causes 34, sensor port 43 (seed 1, this branch) | within 64 core cycles | `make test-pwr_gate_idle_25g`, `make test-sensor_pwr_gate_idle_10g`, `make test-pwr_rev_rx1_25g`, `make test-pwr_rev_rx1_10g`, `make test-sensor_pwr_rev_rx1_10g`, `make test-pwr_rev_merge_rx_25g`, `make test-pwr_mix_25g`, `make test-sensor_pwr_mix_10g` |
@@ -200,34 +200,18 @@ BASE-R FEC figures (the same `.ci/run` of 2dc065c; every FEC run passed):
 Tests that fail, listed as known issues (`<test>_KNOWN_ISSUE` in their make fragments; `make
 test` prints them as KNOWN and does not count them as failed):
 
-- `cbs_25g`, `cbs_10g` (gateway), `sensor_cbs_10g` (sensor port): with the shapers charging
-  line bits and loCredit set for the phase's largest frame (IEEE 802.1Q Annex L: its line bits
-  x sendSlope / portTransmitRate), a backlogged shaped class sends more than idleSlope with
-  short frames: 64-octet frames up to 91 % above (25G) and 99 % (gateway 10G), 48 % on the
-  sensor port (where bursts also exceed hiCredit + idleSlope x time + one frame by up to
-  about 300 bits), 128-octet frames up to 50 % and 55 % above on the gateway (sensor port
-  within its bound); 1518-octet frames, the mix and the gate phase are within hiCredit +
-  loCredit + one frame (1518: worst 2.5 % at 25G, 2.6 % at 10G). Seen on the line (`cbs_25g` with
-  `+CBS_SIZE=64 +CBS_DUMP=6`, class 6 at 8 %): groups of three back-to-back 64-octet frames
-  (the three the test keeps queued) every 490 ns, where the credit allows one frame every
-  309 ns. Suspected cause (reasoning from that pattern, not probed inside the design): the
-  selector grants a class's next frame once txq's read of the one before is done, before the
-  merge has sent and so charged it, so every queued short frame is granted on one
-  non-negative credit, and the clamp at -loCredit then drops the charge beyond it.
-  In one run of `cbs_25g` (seed 1, loCredit of shaper 0 rewritten from 11,384 to 68,029 bits
-  while 9216-octet frames were already queued) the shaper bound checker `vg_tsel_cbs_sva`
-  stopped the run: credit -32,554 bits against its range -11,384 .. 12,000 (whether the
-  credit or the checker's view of the register was wrong was not probed); the test now writes
-  a phase's loCredit before it queues the phase's frames.
-- `cbs_25g`, `cbs_10g`, `cbs_preempt_25g`, 9216-octet phase: with the traffic order of the
-  final tests (shaped classes refilled first, one 9216-octet frame outstanding a class, a
-  driver queue of six) classes 5 and 4 get 22 to 41 % less than idleSlope (25G; 8 to 31 % at
-  10G), each exactly 19 frames in 600 us at 25G, and with preemption classes 5, 4, 3 get 14
-  to 50 % less. Equal counts of two classes of different idleSlope point to the test's
-  single host stream not keeping them backlogged (a test weakness, not probed further); an
-  earlier traffic order (unshaped classes first, a queue of two) met the bound in this phase
-  in every test (`cbs_25g` -1.5 to 2.6 %, `cbs_10g` 0.1 to 7.7 %, `cbs_preempt_25g` -1.5 to
-  -1.0 %) but starved the highest shaped classes with 64-octet frames.
+None on this tree: `cbs_25g`, `cbs_10g`, `sensor_cbs_10g` and `cbs_preempt_25g`, the known
+issues before it, pass on their seed (1). Their short-frame excess (64-octet frames up to
+91 % above idleSlope at 25G, 99 % at 10G, 48 % on the sensor port) was the design: the
+selector granted every queued short frame of a class on one non-negative credit before the
+merge had sent and charged the first; the shapers now keep a reservation of the frames
+granted and not yet charged (selector page, "Credit-based shapers"). Their 9216-octet
+shortfall (22 to 63 % less) was the test's host driver: it counted a class's outstanding
+frames only from the host bus on, so the interference and the slowest shaped class piled
+frames up in the driver's queue, 9216-octet frames filled the TX buffer and the single host
+stream stalled (TREADY low in 194 of 649 windows of 800 cycles in a `+CBS_SIZE=9216` run);
+the driver's frames now count from the hand-over to the driver, and a shaped class keeps as
+many short frames outstanding as its idleSlope sends in 2 us.
 
 Misses, weaknesses and limits found by the tests, by review and by reasoning:
 
@@ -333,8 +317,18 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   preemption under a list of short entries, and whether the preemption schedule tests reach
   that extension was not measured. Shapers charge line octets
   per mPacket with one overhead register (`CBS_LINE_OVH`, IPG at its average of 12);
-  idleSlope accrues in the overhead cycles only while the class waits, and the shaper checker's
-  rise property would flag the refund that a `CBS_LINE_OVH` below 7 makes. A software hold
+  idleSlope accrues in the cycle of the overhead charge and in the other overhead cycles only
+  while the class waits, and the shaper checker's rise property would flag the refund that a
+  `CBS_LINE_OVH` below 7 makes. The shapers' reservation (frames granted and not yet charged)
+  has no bound checker yet (its rules are on the selector page, "Checked structures"); a
+  preempted frame's further mPacket overheads are not reserved (the frames behind it may start
+  that many octets early, until the class is quiet), and a shaped class's frame of unknown
+  length (cut-through) is granted only with nothing of the class in flight; no test runs a
+  cut-through shaped class. A rewritten hiCredit or loCredit is met from the next update
+  (probed only by a directed bench of the shaper alone, outside the repository: loCredit
+  lowered from 40,000 to 11,384 bits with the credit at -39,995 and the class waiting; before
+  the change the checker's range property fired; after it the credit was below the new bound
+  in the one cycle after the write and at -11,384 in the next, and no checker fired). A software hold
   keeps the selection's wake term high while a preemptable frame waits under it, as a list hold
   does. The selector's credit-range and zero-on-empty assertions were never made to fire by a
   planted fault (`cbs_credit_25g` now holds a credit at hiCredit and at -loCredit; no test
