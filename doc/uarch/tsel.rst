@@ -543,9 +543,18 @@ the excess (a class of 64-octet frames sent up to twice its idleSlope). The stan
 frame to start while the credit is not negative, the credit falling at sendSlope during its
 transmission; the selector's decision comes earlier than the start, so each shaper keeps a
 reservation ``res`` (line octets, 18 bits): the charge its class's granted frames have still to
-pay. A class is allowed only when every enabled shaper of it has ``credit >= 8 x res`` bits:
-the credit it will have when the frames granted before have been charged, less the idleSlope it
-accrues meanwhile (not counted, so the projection is on the low side).
+pay. A class is allowed only when every enabled shaper of it has ``credit >= 8 x res x (1 -
+idleSlope / portRate)`` bits, the net charge of the reservation: the credit falls at sendSlope
+(idleSlope - portRate) over the line time of the reserved octets, so this is the credit the
+class will have when the frames granted before it have been sent back to back; when other
+classes' frames come between them it accrues more, so the projection is on the low side. The
+factor ``(1 - idleSlope / portRate) x 2^16`` is a register per shaper formed from
+``IDLE_SLOPE`` by shifts and adds (``IDLE_SLOPE / 64`` at 25G, ``IDLE_SLOPE x 10 / 256`` at 10G,
+25.6 bits per core cycle, by ``pwr_speed_25g``; 0 when idleSlope is at or above the port rate),
+and the net charge is one multiply of two registers (18 x 17 bits) and a compare with the
+credit in its fixed point, registered (no divide). Without the factor a class with idleSlope
+near the port rate and a credit near zero could not overlap the grant of its next frame with
+the frame on the line, and its frames would leave gaps of the grant-to-line latency.
 
 * Grant: in the cycle of the grant register of either context for the shaper's class,
   ``res += max(len, 60) + CBS_LINE_OVH``, with ``len`` the head length (``txq_q_head_len``) of
@@ -574,8 +583,8 @@ accrues meanwhile (not counted, so the projection is on the low side).
   frame of a shaped class is granted on ``credit >= 0`` alone and its successor waits until it
   has been charged and the class is quiet (the grant-to-line latency is not overlapped for it;
   the credit accrues meanwhile, so its rate is kept).
-* ``res_ok`` (all of this) is registered from the credit, ``res`` and the head-length flag, one
-  cycle behind them. The lag is safe for the frame just granted: in the cycle after its grant
+* ``res_ok`` (all of this) is registered from the credit, ``res``, the factor and the
+  head-length flag, one cycle behind them. The lag is safe for the frame just granted: in the cycle after its grant
   its class is in flight (the grant register, then ``txq_X_busy`` for at least one cycle) and
   masked from both contexts (section "Grant mask and context tracking"), and ``res`` includes it
   from that cycle on.
@@ -595,10 +604,12 @@ decision, and is corrected on the decision only.
 Bounds with the reservation (reasoning, for frames of known length):
 
 * Every frame of the class starts its first charge with ``credit >= 0``, as the standard's
-  transmitAllowed asks: at its grant ``credit >= 8 x res``; the charges that land before its
-  first word are those of the frames granted before it, exactly ``res``, and the class waits all
-  that time, so the credit only gains idleSlope meanwhile (the hiCredit clamp can only hold a
-  credit that is already at hiCredit).
+  transmitAllowed asks, to within the rounding of the overhead cycles (a few cycles of
+  idleSlope per reserved frame): at its grant the credit covers the net charge of ``res``; the
+  charges that land before its first word are those of the frames granted before it,
+  ``res`` octets in all, and the class waits all that time, so it accrues idleSlope in every
+  cycle of their line time and more when other frames come between (the hiCredit clamp acts
+  only on a rising credit outside the class's own transmissions).
 * Lowest credit: a frame of ``L`` line bits in ``n`` words takes the credit at most ``L - n x
   idle`` below its start, so it stays at or above ``-(L - n x idle)``; the standard's lowest is
   ``-L x sendSlope / portRate``. The difference is the idleSlope of the overhead cycles,
@@ -609,7 +620,7 @@ Bounds with the reservation (reasoning, for frames of known length):
   sendSlope / portRate) plus that amount is never reached by a frame of known length.
 * Burst: the frames granted in a run after a gate reopens or after higher-priority traffic
   (credit at most hiCredit) pay at most hiCredit + idleSlope x the run's duration + its last
-  frame: each one is granted on ``credit >= 8 x res``.
+  frame: each one is granted only on a credit that covers the net charge of those before it.
 * A preempted frame of ``k`` mPackets pays ``(k - 1) x CBS_LINE_OVH`` octets beyond its
   reservation: the frames of the class granted behind it may start with a credit that low
   below zero, until the class is quiet.
@@ -872,8 +883,8 @@ The bound checkers (``dv/sva``) are written from this list.
   the class has no grant register, no record in a context FIFO, no word valid on the stream
   and no charge registered or pending, and while the shaper is disabled. ``res_ok[c]`` is 0
   exactly in the cycle after one in which an enabled shaper of c had a non-zero reservation
-  and either an unknown head length (of the cycle before) or a credit below 8 x reservation
-  bits. The selector's ``tsel_credit_ok`` is ``credit_ok & res_ok``.
+  and either an unknown head length (of the cycle before) or a credit below 8 x reservation x
+  the factor (``(1 - idleSlope / portRate) x 2^16``, registered, divided by 2^16) bits. The selector's ``tsel_credit_ok`` is ``credit_ok & res_ok``.
 * Grants: each ``tsel_X_grant`` is one cycle, never in two consecutive cycles, never while
   ``txq_X_busy``, ``pwr_tx_en`` low or ``pwr_q_stop_tx`` high; the one-hot select of each
   priority encoder has at most one bit, and ``tsel_X_class`` is its index.

@@ -467,6 +467,7 @@ module vg_tsel #(
     .grant_pre_class(tsel_pre_class),
     .head_len       (txq_q_head_len),
     .max_len        (pwr_max_len),
+    .speed_25g      (pwr_speed_25g),
     .in_ctx         (pres_exp | pres_pre),
     .credit_ok      (cbs_sign_ok),
     .res_ok         (cbs_res_ok),

@@ -10,7 +10,8 @@
 // class's frames granted and not yet charged (+ max(len, 60) + LINE_OVH at the grant, - the
 // gross octets of each charged word and mPacket end), zero when the class has nothing in
 // flight. credit_ok[c]: no enabled shaper of c is negative. res_ok[c]: every enabled shaper of
-// c has no reservation, or a known head length and credit >= 8 x reservation bits.
+// c has no reservation, or a known head length and credit >= its net charge (8 x reservation
+// x (1 - idleSlope / portRate), one multiply of two registers).
 // rest: no shaper state would change in this cycle.
 // Latency: the sent word is registered once (t + 1) and charged there; its overhead is formed
 // in t + 1 and charged in t + 2; credit_ok is the credit register's sign; res_ok is registered
@@ -53,6 +54,7 @@ module vg_tsel_cbs #(
   input  wire [               2:0] grant_pre_class,
   input  wire [NUM_CLASSES*14-1:0] head_len,
   input  wire [              13:0] max_len,
+  input  wire                      speed_25g,
   input  wire [   NUM_CLASSES-1:0] in_ctx,
   // Results
   output wire [   NUM_CLASSES-1:0] credit_ok,
@@ -73,7 +75,9 @@ module vg_tsel_cbs #(
   // Reservation in line octets: at most the context FIFO's records and one grant, each at
   // most 16383 + 255 octets; the update is formed with a sign bit.
   localparam integer RW = VG_TSEL_CBS_RES_W;
-  localparam integer RI = CRW - VG_TSEL_CR_FRAC;  // integer bits of the credit
+  // (1 - idleSlope / portRate) x 2^16, 0 to 2^16.
+  localparam integer FRW = VG_TSEL_CR_FRAC + 1;
+  localparam [FRW-1:0] FRAC_ONE = {1'b1, {VG_TSEL_CR_FRAC{1'b0}}};
 
   generate
     if (NUM_CLASSES < 2 || NUM_CLASSES > 8) begin : g_check_classes
@@ -333,14 +337,25 @@ module vg_tsel_cbs #(
       wire [OVW-1:0] sub_o = ovh_mine ? (a_oct + 10'd8) : 10'd8;
       wire [RW+1:0] r_add = {2'd0, res_q} + (g_mine ? {2'd0, cost_q} : {(RW + 2) {1'b0}});
       wire [RW+1:0] r_nxt = r_add - (taken ? {{(RW + 2 - OVW) {1'b0}}, sub_o} : {(RW + 2) {1'b0}});
-      // Credit integer part against 8 x the reservation, both as RI + 1 bit signed values.
-      wire signed [RI:0] cr_int = {cr_s[CRW-1], cr_s[CRW-1:VG_TSEL_CR_FRAC]};
-      wire signed [RI:0] res_bits = {{(RI - RW - 2) {1'b0}}, res_q, 3'd0};
-      wire rok_d = !en || (res_q == {RW{1'b0}}) || (known_q && (cr_int >= res_bits));
+      // Net charge of the reservation: its line bits x (1 - idleSlope / portRate), the credit's
+      // fall while the reserved octets are sent back to back (sendSlope over their line time).
+      // frac_q = (1 - idle / rate) x 2^16 from IDLE_SLOPE by shifts and adds: idle / 64 at
+      // 25G, idle x 10 / 256 at 10G (25.6 bits per core cycle); 0 when idleSlope is at or above
+      // the port rate. The compare is against the credit in its own fixed point.
+      wire [22:0] idl = cbs_idle[gs*23+:23];
+      wire [26:0] idle10 = ({4'd0, idl} << 3) + ({4'd0, idl} << 1);
+      wire [18:0] drop = speed_25g ? {2'd0, idl[22:6]} : idle10[26:8];
+      wire unused_drop = &{1'b0, idle10[7:0], idl[5:0]};
+      reg [FRW-1:0] frac_q;
+      wire [RW+FRW-1:0] net_w = res_q * frac_q;
+      wire signed [CRW:0] net_fx = {{(CRW - RW - FRW - 2) {1'b0}}, net_w, 3'd0};
+      wire signed [CRW:0] cr_x = {cr_s[CRW-1], cr_s};
+      wire rok_d = !en || (res_q == {RW{1'b0}}) || (known_q && (cr_x >= net_fx));
 
       always @(posedge clk) begin
         cost_q  <= cost_w;
         known_q <= known;
+        frac_q  <= (drop >= {2'd0, FRAC_ONE}) ? {FRW{1'b0}} : (FRAC_ONE - drop[FRW-1:0]);
       end
 
       always @* begin
