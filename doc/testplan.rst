@@ -1383,8 +1383,7 @@ pipeline on top.
        cuts the shaped frames and each fragment is charged its own overhead (a continuation
        counts for the class of the frame it continues). Size phases 1518 and 9216 (sensor port
        508 and 1518) and the mix; no gate phase. Line scoreboard behind the mPacket checker.
-       ``cbs_preempt_25g`` passes on seed 1; ``sensor_cbs_preempt_10g`` is run on seed 1
-       as well.
+       Both pass on seed 1.
      - none
      - as above
    * - credit-based shaper credit bounds and burst

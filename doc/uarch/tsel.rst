@@ -918,6 +918,17 @@ read context) has +944.3 ps. No selector path is below +150 ps on the sensor por
 was not synthesized on this tree (its queue and executor are the same; its gate states are 8
 bits instead of 2, and its banks are the ``fakeram7_128x64`` columns).
 
+Timing of the shaper reservation. ``make synth CFG=sensor`` on commit 93688db (the
+reservation compared as ``credit >= 8 x res``, before the net-charge factor; run 21:21 to
+22:38 UTC, no local change): no negative slack in any clock (core clock worst +503.8 ps, in the
+time-stamp unit); the selector's worst core path is again the list executor's, ``sw_q`` into
+``q_end`` of place 2, +696.2 ps (38 cells); no shaper path is among the worst. The net-charge
+factor and its 18 x 17-bit multiply (commit 4d2fff4) were not in that run: a Yosys run of
+``vg_tsel_cbs`` alone (8 classes, 4 shapers; ORFS speed script of ABC, ASAP7 RVT slow-corner
+Liberty, ideal clock, no wires, inputs at the clock edge; outside the repository, not part of
+the tests) and OpenSTA at 2560 ps gave a worst register-to-register slack of +817.0 ps, ending
+in a ``res_ok`` register (the multiply and the compare). The gateway was not synthesized.
+
 Earlier timing at 390.625 MHz (``make synth``, slow corner before placement; run on trees before
 the changes of this page, not repeated on it): the base-time resolution failed, ``t_q`` into
 ``res_sec`` at -333.4 ps on the sensor port and -314.8 ps on the gateway, and is now spread

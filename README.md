@@ -172,7 +172,7 @@ from `make synth` runs of commit a9067b5.
 | Pause of a preemptable class with frames granted and waiting behind express traffic, or suspended (PAUSE and PFC, gating off and on) | worst start of the paused class after the pause frame, PAUSE, gating off / on, seeds 1 and 2: 25G 3569, 3693 / 3631, 3445 bit times; 10G 3587, 3649 / 3525, 3649; sensor port 10G 3091, 3277 / 3091, 2905; PFC: no frame of the paused class started in its pause; the other preemptable class never blocked, every suspended frame resumed | 80 quanta (40,960 bit times) at 25G, 60 quanta (30,720) at 10G | `make test-fc_granted_25g`, `make test-fc_granted_10g`, `make test-fc_sensor_granted_10g` |
 | Worst reaction to a received PAUSE / PFC (latest start of a paused class after the frame's last bit, at the PMA interfaces) | PAUSE 25G 3445 bit times (seeds 1, 2), 10G 4705 (earlier tree, not rerun); PFC 25G 3632 (seeds 1-3), sensor port PFC 10G 2843 (seeds 1, 2); sensor port mixed power test with preemption 3289 (seed 1; 3159 ns before the merge looked at the pause vector); runs of this branch, not of `.ci/run` | 80 quanta (40,960 bit times) at 25G, 60 quanta (30,720) at 10G | `make test-fc_rx_pause_25g`, `make test-fc_rx_pause_10g`, `make test-fc_rx_pfc_25g`, `make test-fc_sensor_rx_pfc_10g`, `make test-sensor_pwr_mix_10g` |
 | Lossless class with the integration guide's thresholds, host RX stalled | tail drops 0; fill 118 / 113 pages of 184 (gateway), 19 of 26 (sensor port) | no tail drop | `make test-fc_tx_xoff_25g`, `make test-fc_sensor_tx_xoff_10g` |
-| Credit-based shaper bandwidth against idleSlope, line bits (worst class per phase, seed 1) | 25G: 64-octet 0.79 %, 128 0.24 %, 1518 2.5 %, 9216 2.6 %, mix 6.4 %, gate phase 3.1 %; gateway 10G: 0.33 / 0.69 / 2.6 / 23.1 / 21.5 / 6.4 %; sensor port: 64 0.26 %, 128 0.03 %, 508 0.51 %, 1518 1.6 %, mix 0.76 %, gate 0.07 %; preempted classes (25G): 1518 1.6 %, 9216 1.5 %, mix 9.8 %; burst from hiCredit 3 frames as the model gives, credit held at hiCredit and -loCredit | within hiCredit + loCredit + one frame over the window (per class: 2.2 % to 261 % of idleSlope x W) | `make test-cbs_25g`, `make test-cbs_10g`, `make test-sensor_cbs_10g`, `make test-cbs_preempt_25g`, `make test-cbs_credit_25g` |
+| Credit-based shaper bandwidth against idleSlope, line bits (worst class per phase, seed 1) | 25G: 64-octet 0.34 %, 128 0.24 %, 1518 2.5 %, 9216 2.6 %, mix 21.0 % (class 3 at 4 %, bound 52 %), gate phase 1.4 %; gateway 10G: 0.33 / 0.63 / 2.6 / 23.1 / 22.3 / 5.4 %; sensor port: 64 0.56 %, 128 0.03 %, 508 0.51 %, 1518 1.6 %, mix 0.94 %, gate 1.2 %; preempted classes: 25G 1518 1.6 %, 9216 1.5 %, mix 9.8 %, sensor port 508 0.34 %, 1518 2.2 %, mix 0.62 %; burst from hiCredit 3 frames as the model gives, credit held at hiCredit and -loCredit | within hiCredit + loCredit + one frame over the window (per class: 2.2 % to 261 % of idleSlope x W) | `make test-cbs_25g`, `make test-cbs_10g`, `make test-sensor_cbs_10g`, `make test-cbs_preempt_25g`, `make test-sensor_cbs_preempt_10g`, `make test-cbs_credit_25g` |
 | Statistics initialization after a datapath reset | every counter equal to the model with events from the first cycles after the register reset and a soft reset; `INIT_DONE` read 1 at most 91 (gateway) / 92 (sensor port) core cycles after the release | within 1,344 core cycles | `make test-stats_reset_25g`, `make test-sensor_stats_reset_10g` |
 | Statistics under random traffic with snapshot and clear, and over-rate bursts | 113 counters equal to the model in every round; over-rate bursts counted (`STATS_OVF_COUNT`) and flagged | every counter exact; no silent loss | `make test-stats_overrate`, `make test-stats_rmw` |
 | Clock gating: every gated clock off after the block goes idle (reset hold 16) | `cg_off_cycles_max` 30 / 29 core cycles (seeds 1, 2); sensor port 10G 29; one short received frame 30 (25G), 29 (10G), 30 (sensor port); receive-only traffic with `MERGE_EN` 34; with preemption, PFC and interrupt causes 34, sensor port 43 (seed 1, this branch) | within 64 core cycles | `make test-pwr_gate_idle_25g`, `make test-sensor_pwr_gate_idle_10g`, `make test-pwr_rev_rx1_25g`, `make test-pwr_rev_rx1_10g`, `make test-sensor_pwr_rev_rx1_10g`, `make test-pwr_rev_merge_rx_25g`, `make test-pwr_mix_25g`, `make test-sensor_pwr_mix_10g` |
