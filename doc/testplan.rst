@@ -778,6 +778,50 @@ Checkers common to these tests:
        hi_ber set and block lock kept after the spaced headers.
      - none
      - none
+   * - receive side: link failures and an unknown SMD inside an open reassembly
+     - ``preempt_rx_link_25g`` (gateway at 25G), ``sensor_preempt_rx_link_10g`` (sensor port
+       at 10G), link partner, seeds 1 and 2
+     - Crafted mPackets as in ``preempt_rx_errors_25g``. Loss of block lock (40 invalid sync
+       headers) starting 10 blocks into a middle continuation fragment and into a final one;
+       hi_ber (``PRX_BER_THRESH`` 8, one invalid header every fifth block, the BER timer at its
+       reset period) with every invalid header inside a middle or a final continuation; hi_ber
+       whose last invalid header lies 10 blocks into a continuation (the other seven in the
+       idle before it, the reassembly open, ``LINK_STATUS`` read without hi_ber before it). In
+       each case ``LINK_STATUS`` must show the lock lost or hi_ber while the partner is still
+       sending that fragment, and block lock kept in the hi_ber cases. An unknown SMD (0xAB)
+       between two fragments followed by the expected frag_count, right after the first
+       fragment and between two continuations (the RX MAC page: an SMD error that leaves the
+       open reassembly as it was, so the frame is delivered), and followed by the next
+       frag_count (the reassembly discarded). Continuations sent after the link returns (no
+       reassembly: SMD error). Every case is followed by a good three-fragment frame and whole
+       express and preemptable frames. Host RX scoreboard in order with no skip (nothing of a
+       discarded frame delivered); ``MM_ASM_OK``, ``MM_ASM_ERR``, ``MM_SMD_ERR``,
+       ``MM_FRAG_RX`` exactly; ``PRX_LOCK_LOSSES`` at least 2, ``PRX_HI_BER_EVENTS`` at least 3.
+     - none
+     - none
+   * - RX classifier command FIFOs under stress
+     - ``preempt_rx_cmd_25g`` (gateway at 25G), ``sensor_preempt_rx_cmd_10g`` (sensor port at
+       10G), link partner, seeds 1 and 2
+     - At the minimum IPG: minimum express frames (64 octets), preemptable frames in minimum
+       fragments (64 octets with the mCRC) with a minimum express frame between fragments,
+       reassembly discards (a skipped frag_count; an SMD-S while a reassembly is open),
+       express runts of 40 octets and express frames with a bad FCS; ``RXC_LIMIT`` of every
+       class 8 pages and the host RX stalled (TREADY low) for every other pair of 60-item
+       chunks, so that classes fill and frames are tail-dropped. Bound checkers on every cycle:
+       ``vg_rxcls_cmd_sva`` (bound to every write context ``vg_rxcls_wctx`` at its command FIFO:
+       no push into a full FIFO, each FIFO at most its depth less one, both together at most 3
+       on the gateway and 2 on the sensor port, the RX classifier page's bounds; no pop of an
+       empty FIFO) and ``vg_rxcls_sva``. Host RX scoreboard in order per class with tail drops
+       allowed (no mismatch, nothing unexpected); ``RX_TAIL_DROPS`` of each class at least
+       its frames not delivered, in all at most those plus the frames sent to be dropped anyway
+       (the RX classifier page: one record per dropped frame, tail drop before discard and
+       bad); ``MM_ASM_OK`` and ``MM_ASM_ERR`` exactly; at least one tail drop; the checker must
+       have seen command pushes. A last phase (host running) loses block lock inside an
+       express frame eight times while a reassembly is open, so that the express frame's end
+       and the reassembly's discard marker come in consecutive words of the RX MAC stream.
+     - none
+     - ``rxc_cmd_sum_max``, ``rxc_cmd_level_max_exp``, ``rxc_cmd_level_max_pre`` (commands;
+       the page's bound: 3 on the gateway, 2 on the sensor port)
    * - express start in the other modes
      - ``preempt_latency_ct_25g``, ``preempt_latency_afs1_25g``, ``preempt_latency_afs2_25g``,
        ``preempt_latency_afs3_25g`` (seed 1 each)
@@ -1215,6 +1259,25 @@ timestamps:
        against the clock model on every cycle.
      - none
      - ``ts_tx_err_max_cycles``, ``ts_rx_err_max_cycles`` (target at most 1 core cycle)
+   * - TX timestamps at the busiest phase-record return
+     - ``ptp_ts_ret_25g``, ``ptp_ts_ret_10g`` (gateway, PMA -100 ppm: the core clock faster,
+       the PCS TX FIFO at its highest level), ``ptp_ts_ret_pma_fast_25g``,
+       ``ptp_ts_ret_pma_fast_10g`` (PMA +100 ppm); seed 1 each
+     - Loopback; 40 bursts of 64 back-to-back frames (no host gap), every one with a two-step
+       command, three in four of 64 octets (a marked block every 10.5 blocks, so records come
+       two to a return handshake word), the others 64 to 140 octets; PTP clock at a random
+       time and trim, random ``TSU_EGRESS_LAT``. Every completion within one core cycle of the
+       SerDes model's departure time of its /S/ block plus ``TSU_EGRESS_LAT``; all 32 TX gearbox
+       phases; ``PTX_TS_DROPS`` zero; line and host RX scoreboards. Bound checker
+       ``vg_pcs_tx_tsdly_sva`` (every top-level build, bound to ``vg_pcs_tx_tsdly`` at its
+       ports: the marked-pop count, the records from the return, ``ts_valid``): every record
+       taken at most ``VG_TSU_TX_REC_CYC`` + 1 = 41 core edges after the first core edge that
+       follows its pop (its slot), paired with a pop of its count, and presented on
+       ``ts_valid`` exactly 42 cycles after that edge, in order; the test fails unless the
+       checker took and presented a record for every frame.
+     - none
+     - ``ptx_ts_return_max_cycles`` (the slot: 41), ``ptx_ts_return_min_cycles``,
+       ``ptx_ts_depth_max`` (blocks), ``ts_tx_err_max_cycles`` (target at most 1 core cycle)
    * - PTP clock
      - ``ptp_clock_25g`` (gateway), ``sensor_ptp_clock_10g`` (sensor port); seeds 1, 2
      - From reset the time bus counts with the ``TSU_INCR`` reset value (0x028F5C29: the bus
@@ -1612,6 +1675,23 @@ Checkers of these tests:
        10G); ``rx_wake_latency_cycles_max`` (rate-adapter page: at most 7);
        ``rx_wake_pulse_edges_max`` (power page: 2); ``rx_sof_word_after_te_cycles_min``
        (rate-adapter page: more than 10.9 at 25G, 11.9 at 10G)
+   * - RX start-of-frame hold against the rate-adapter FIFO
+     - ``pwr_sof_hold_25g`` (gateway, hold 36), ``pwr_sof_hold_10g`` (gateway at 10G, hold
+       84), ``sensor_pwr_sof_hold_10g`` (sensor port, hold 44); seed 1
+     - ``PWR_CG_EN`` all ones, the wake monitor of the wake-margin tests. Partner / core clock
+       offsets +100/-100 ppm (the rate-adapter FIFO climbs to its high mark and stays there
+       through idle), 0/0 and -100/+100 ppm; for each a train of 60 back-to-back frames of 64
+       to 9000 octets at the minimum IPG (sensor port, 4 KB buffer: 120 frames of 64 to 1518
+       octets), then 40 trials of one frame after every gate has
+       closed, followed by 0 to 3 frames at the minimum IPG. For every start word: the core
+       edges from the edge that raised its ``ra_rx_sof_wake`` to the edge at which the RX MAC
+       takes it (the wait), and the slack: the power page's hold minus the wait, at least 1
+       (the page's margin cycle); a start without its pulse fails; at least one woken start
+       per setting. The wake monitor's checks (no word lost, margin at least one gated edge),
+       host RX scoreboard, RX statistics against the frames sent.
+     - none
+     - ``rx_sof_wait_max_cycles``, ``rx_sof_wait_woken_max_cycles``,
+       ``rx_sof_hold_slack_min_cycles`` (at least 1)
    * - loss across a wake
      - ``pwr_wake_loss_25g`` (seed 1)
      - Every gate stopped. Per gated window (txq, tsel, txmm, txfr, rxmac, rxcls, stats): the
@@ -1709,6 +1789,18 @@ Checkers of these tests:
        events through the merge-event input register.
      - none
      - ``cg_off_cycles_max`` (at most 64 core cycles)
+   * - datapath soft reset with a merge event pending
+     - ``pwr_rev_mm_rst_25g`` (seed 1)
+     - ``TXMM_CTRL`` = MERGE_EN, VERIFY_DIS, ``PWR_CG_EN`` all ones. Trials: once TXMM is
+       stopped, a partner verify mPacket (SMD-V) and, d core cycles after it is queued,
+       ``MAC_CTRL.SOFT_RST`` set for 64 cycles and cleared, link awaited; d = 0, 2, .. 240 until
+       three datapath resets began or ended with pwr's merge-event input register set (counted
+       by ``vg_pwr_hs_sva`` in ``vg_sva_meas_pkg``); the test fails if none did. The
+       ``a_mm_*`` properties (capture, held, once, source, bound) check every cycle around the
+       resets. Then host TX and partner frames as the model predicts (scoreboards); the gating
+       monitor is not judged.
+     - none
+     - ``pwr_mm_rst_pending_hits`` (resets met with an event pending)
    * - RXCLS_CORE gating with RXCLS_HOST enabled off
      - ``pwr_rev_cg_mask_25g`` (seeds 1, 2)
      - ``PWR_CG_EN`` with bit 7 (RXCLS_HOST) 0 and every other bit 1, reset hold. Six rounds of
@@ -1928,18 +2020,36 @@ cycle past the source's last edge). The host streams and the register bus are ch
      - TXQ_CORE, TXMM, RXCLS_CORE, STATS to pwr (never gated)
      - ANDed with the unit's ``pwr_run`` (unit pages, run masks)
      - ``a_irq_txq``, ``a_irq_txmm``, ``a_irq_rxc``, ``a_irq_stats``
+   * - cross-domain follow terms (``pwr_gate_en`` bit 0 to bit 1; ``rxcls_host_idle`` low to
+       bit 6; ``rxcls_core_idle`` low to bit 7)
+     - TXQ_HOST (clk_host) to TXQ_CORE; RXCLS_HOST busy to RXCLS_CORE; RXCLS_CORE busy to
+       RXCLS_HOST (clk_host)
+     - the source level through a two-flop synchronizer is a follow term of the destination
+       gate, so its enable follows the source read 3 destination edges earlier; the two
+       crossing terms (TXQ_HOST enable, RXCLS_CORE busy) are held 4 destination cycles after
+       the synchronized level falls (power page, "Clock gating"); a source level counts when
+       read at two consecutive destination edges, the hold is checked for 3 of its 4 cycles
+     - ``f_txq_host_core``, ``f_rxcls_host_core`` (clk_core), ``f_rxcls_core_host``
+       (clk_host)
+   * - time-stamp unit statistics record (``tsu_st_valid``; no ready) into the statistics
+       unit's tsu input register (``stats_tsu_ev_pending``)
+     - tsu (never gated) to STATS
+     - a record that comes while STATS is stopped waits in the register; with STATS running
+       and the register empty it goes straight to the source FIFO; the register empties in a
+       cycle with ``pwr_run_stats`` and fills only from a record; it is a wake term of STATS
+       (statistics page, "tsu input register"; power page, wake table)
+     - ``a_tsu_st_wait``, ``a_tsu_st_direct``, ``a_tsu_st_held``, ``a_tsu_st_taken``,
+       ``a_tsu_st_source``, ``f_tsu_stats``
 
 Interfaces with a gated end that have no transfer property, and why: levels, which are read
 and never counted (``txq_q_nonempty``, ``txq_q_head_len``, ``txq_X_busy``, ``tsel_pmac_map``,
 ``tsel_hold_req``, ``txmm_preempt_active``, ``txmm_hold_active``, ``rxm_pause`` from the
 ungated quanta timers, ``rxc_fc_xoff``, ``ra_rs_tx``, the PTP time bus, ``tsu_tx_egress_*``,
 ``tsu_rx_ts_*``, the global configuration, the quiesce stops and stopped levels);
-``tsel_irq_ev`` (from the ungated part of the selector); the time-stamp unit's statistics
-record (it enters the ungated input register of the statistics unit; the hand-over inside
-that unit is not checked here); the crossings inside txq (host FIFO, TXQ_HOST to TXQ_CORE) and
-rxcls (core-to-host FIFO, RXCLS_CORE to RXCLS_HOST), whose FIFOs the common cell checkers
-check and whose synchronized, stretched follow terms no property checks. The completion
-stream and the timestamp phase return have no gated end.
+``tsel_irq_ev`` (from the ungated part of the selector); the data of the crossings inside
+txq (host FIFO, TXQ_HOST to TXQ_CORE) and rxcls (core-to-host FIFO, RXCLS_CORE to RXCLS_HOST),
+whose FIFOs the common cell checkers check (their follow terms are in the table above). The
+completion stream and the timestamp phase return have no gated end.
 
 Runs of the transfer checker, on the tree of the last commit with the checker files added
 (``VG_BUILD_DIR=<dir> bash dv/scripts/run_test.sh <test> <seed>``, then the built bench again

@@ -371,8 +371,13 @@ follows the pop edge, so the pop edge lies 42.5 cycles before the start of the
 ``ptx_ts_valid`` cycle (+-``T_c/2``), at either speed and whatever the FIFO level, the idles
 inserted and the return's own delay. The return's latency is below the delay: a record waits
 at most for one handshake cycle in progress (about 12 cycles) and its own (about 12, then two
-synchronizer edges and the unpack), about 30 cycles (a design estimate; no bound checker
-measures it). A head that arrives later than the delay leaves at once and its time is late by
+synchronizer edges and the unpack), about 30 cycles (a design estimate). The bound checker
+``vg_pcs_tx_tsdly_sva`` (every top-level build) asserts that every record is taken at most
+``VG_TSU_TX_REC_CYC`` + 1 core edges after the first core edge that follows its pop, and that
+it is presented 42 cycles after that edge; with back-to-back 64-octet frames, all timestamped,
+at -100 and +100 ppm, the worst return measured was 8 core cycles at 25G and 12 at 10G
+(``make test-ptp_ts_ret_25g``, ``make test-ptp_ts_ret_pma_fast_25g``, ``make
+test-ptp_ts_ret_10g``, ``make test-ptp_ts_ret_pma_fast_10g``, seed 1). A head that arrives later than the delay leaves at once and its time is late by
 the excess. The hold never fills: marked blocks are at least eight blocks apart (7.7 core
 cycles at 25G), so at most six are in the delay and the return. A synchronizer flop that
 resolves late (a pop close to a core edge, in silicon only) makes that record one cycle late.

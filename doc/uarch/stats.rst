@@ -165,6 +165,47 @@ arrives loses it: ``STATS_OVF_COUNT`` counts it, ``STATUS.OVERFLOW`` is set and
 ``stats_irq_ev[1]`` (``IRQ_CAUSE.STATS_OVF``) pulses. It is never expected; a bound checker
 asserts it.
 
+Worst legal event rate per pipe
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The paragraph above bounds the events of each source; the pipes must also take the software
+operations and the sweep steps. Worst legal load of each pipe at 25G, every source at its
+maximum at once, in updates per core cycle (a minimum frame slot is 10.5 cycles; a software
+operation is one pipeline operation of the pipe of its counter, at most one per 12 cycles by
+the paragraph above; snapshot, clear and init sweep steps take only slots that no update or
+software operation wants, so they add nothing to the load but need a free slot to progress).
+These figures come from the counter map below by reasoning; no make target measures them.
+
+* TX pipe A: a data frame on the line every slot (5 updates, ``TX_*`` 0..7), a continuation
+  mPacket every slot (``MM_FRAG_TX``, 1), a dropped completion every slot (``TS_CPL_DROPS``, 1)
+  and a host frame dropped by txq at the host bus rate (a 64-octet frame is four beats of
+  128 bits at 250 MHz, 6.25 core cycles: 1 update each): 5/10.5 + 1/10.5 + 1/10.5 + 1/6.25 =
+  0.83, with software operations 0.91. Back-to-back PFC frames give 6/10.5 = 0.57.
+* TX pipe B: back-to-back PFC frames with all eight classes enabled: 10 updates each (size
+  bin, class frames, eight ``TX_PFC_CLASS``), 10/10.5 = 0.952; with software operations on TX
+  pipe B counters every 12 cycles, 0.952 + 0.083 = 1.036 updates per cycle: **more than one
+  per cycle**. Data frames give 2/10.5 = 0.19.
+* RX pipe A: a received frame every slot (6 updates), a merge event every slot (1) and a
+  classifier filter, bad or discard event every slot (1): 8/10.5 = 0.76, with software
+  operations 0.84.
+* RX pipe B: back-to-back received PFC frames with all eight classes enabled, 9 updates each
+  (size bin, eight ``RX_PFC_CLASS``), and, when ``RXC_CTRL.FWD_CTL`` passes them to the host,
+  2 more for the stored class frames and octets: 11/10.5 = 1.048 updates per cycle, **more
+  than one per cycle without any software operation** (1.13 with them); without ``FWD_CTL``,
+  9/10.5 + 1/12 = 0.94. A tail drop of the classifier counts in RX pipe B (``n = 32 + c``), not in
+  pipe A as the paragraph above's "1 / 0 (drops)" says for every classifier drop; data frames
+  give at most 1 + 2 = 3 per slot (0.29).
+
+So the claim of the paragraph above (each pipe at or below 10 updates per 10.5 cycles, with a
+software access at most every 12 cycles) does not give one update per cycle in TX pipe B with
+software operations, nor in RX pipe B with forwarded PFC frames. At such a load the mask FIFO
+and then the source FIFOs of that direction fill: the excess is at least 0.036 updates per
+cycle, so about 12 queued entries (8 in a source FIFO, 4 in the mask FIFO) are lost to
+``STATS_OVF_COUNT`` after a few hundred cycles, and a snapshot or clear sweep finds no free
+slot in that pipe while the load lasts. This is a limit of the design as built, found by
+reasoning; it is not measured by a make target (a top-level test at this rate is not
+written).
+
 Latency: an event is counted 5 to 7 cycles after its record (FIFO, decode, mask FIFO, emitter,
 issue, add, write) when its pipe is idle. A software read is acknowledged 5 cycles after its
 request (decode, issue, add, return, ack).

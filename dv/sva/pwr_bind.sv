@@ -135,7 +135,9 @@ bind vg_tsn_mac vg_pwr_xfer_sva u_pwr_xfer_sva (
 // pcs_tx (never gated); TX timestamp pulses TXFR -> tsu (never gated); RX line section rxra
 // (never gated) -> RXMAC; RX timestamp take RXMAC -> tsu; frame words RXMAC -> RXCLS_CORE;
 // statistics events TXQ_CORE, TXMM, TXFR, RXMAC, RXCLS_CORE -> STATS; interrupt events TXQ_CORE,
-// TXMM, RXCLS_CORE, STATS -> pwr (never gated).
+// TXMM, RXCLS_CORE, STATS -> pwr (never gated); cross-domain follow terms TXQ_HOST -> TXQ_CORE,
+// RXCLS_HOST busy -> RXCLS_CORE, RXCLS_CORE busy -> RXCLS_HOST (on clk_host); the tsu record
+// into the statistics unit's tsu input register (tsu never gated) -> STATS.
 bind vg_tsn_mac vg_pwr_hs_sva u_pwr_hs_sva (
     .clk            (clk_core),
     .rst_n          (reg_rst_core_n),
@@ -188,5 +190,11 @@ bind vg_tsn_mac vg_pwr_hs_sva u_pwr_hs_sva (
     .txq_irq_ev     (txq_irq_ev),
     .txmm_irq_ev    (txmm_irq_ev),
     .rxc_irq_ev     (rxc_irq_ev),
-    .stats_irq_ev   (stats_irq_ev)
+    .stats_irq_ev   (stats_irq_ev),
+    .clk_host       (clk_host),
+    .rst_host_n     (reg_rst_host_n),
+    .rxcls_core_idle(rxcls_core_idle),
+    .rxcls_host_idle(rxcls_host_idle),
+    .tsu_st_valid   (tsu_st_valid),
+    .stats_tsu_ev_pending(stats_ev_pending)
 );

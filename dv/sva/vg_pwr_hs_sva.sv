@@ -28,7 +28,17 @@
 //   opens it on the next cycle and keeps it open one cycle past the source's last edge). The
 //   terms are enables, not pwr_run: with dft_cg_test_en every pwr_run is 1 whatever the
 //   enables, and all gates may stop together when it falls. RXMAC is no follow term of TXMM
-//   (received frames open TXMM only through the merge-event input).
+//   (received frames open TXMM only through the merge-event input). The cross-domain terms
+//   (f_txq_host_core, f_rxcls_host_core on clk_core; f_rxcls_core_host on clk_host): the
+//   TXQ_HOST enable, RXCLS_HOST busy (idle flag low) and RXCLS_CORE busy, read by this checker
+//   at the destination's edges, open the destination enable 3 edges later (two-flop
+//   synchronizer, term, enable register); the two crossing terms TXQ_HOST and RXCLS_CORE busy
+//   keep it open at least 3 more edges (the page's hold is 4);
+// - a_tsu_st_* / f_tsu_stats: the time-stamp unit's statistics record (never gated, no ready)
+//   enters the statistics unit's tsu input register (stats_tsu_ev_pending) when STATS is
+//   stopped, goes straight in when STATS runs and the register is empty, stays until a STATS
+//   cycle takes it, is set only by a record, and opens the STATS enable in the next cycle (a
+//   wake term; statistics page, "tsu input register").
 // The host streams and the register bus are checked by vg_pwr_xfer_sva, not here. With
 // +PWR_HS_SVA_STATS the checker prints, per interface, the transfers and the cycles in which
 // at least one end was stopped (the cycles in which a property could fail).
@@ -101,7 +111,16 @@ module vg_pwr_hs_sva (
     input logic [ 1:0] txq_irq_ev,
     input logic [ 1:0] txmm_irq_ev,
     input logic        rxc_irq_ev,
-    input logic [ 1:0] stats_irq_ev
+    input logic [ 1:0] stats_irq_ev,
+    // host clock and its register reset, for the cross-domain follow terms
+    input logic        clk_host,
+    input logic        rst_host_n,
+    // busy flags of the two RX classifier gates (registered idle flags, interfaces page)
+    input logic        rxcls_core_idle,
+    input logic        rxcls_host_idle,
+    // time-stamp unit statistics record and the statistics unit's tsu input register
+    input logic        tsu_st_valid,
+    input logic        stats_tsu_ev_pending
 );
   localparam logic [7:0] XG_IDLE = 8'h07;  // /I/
   localparam logic [7:0] XG_START = 8'hfb;  // /S/
@@ -126,6 +145,17 @@ module vg_pwr_hs_sva (
   localparam int G_RXMAC = 5;
   localparam int G_RXCLS_CORE = 6;
   localparam int G_STATS = 8;
+  localparam int G_TXQ_HOST = 0;
+  localparam int G_RXCLS_HOST = 7;
+  // Cross-domain follow terms (power page, "Clock gating"): the source level through a two-flop
+  // synchronizer, the term one cycle later opening the enable register: the enable read at a
+  // destination edge n follows the source read at edge n - 3. The crossing terms TXQ_HOST to
+  // TXQ_CORE and RXCLS_CORE busy to RXCLS_HOST are held 4 destination cycles after the
+  // synchronized level falls. A source level counts only when it was read at two consecutive
+  // destination edges (a change close to an edge may be taken one edge later by the design's
+  // flop than by this checker's sample); the hold is checked for 3 of its 4 cycles.
+  localparam int XD_LAT = 3;
+  localparam int XD_HOLD = 3;
 
   // ---- RX line section frame tracker (interfaces page, "Rate adapter to RX MAC": /S/ only in
   // lane 0 or 4; a frame's words are data lanes up to the lane with /T/ or /E/) ----
@@ -238,6 +268,16 @@ module vg_pwr_hs_sva (
       if (mm_rsp_age != 0 && !(mm_rsp_q && run_txmm)) mm_rsp_age <= mm_rsp_age + 1;
       else if (ev_rsp) mm_rsp_age <= 1;
       else mm_rsp_age <= 0;
+    end
+  end
+
+  // Datapath resets that begin or end with the register set (for the soft-reset test).
+  logic dp_rst_seen_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dp_rst_seen_q <= 1'b0;
+    else begin
+      dp_rst_seen_q <= dp_rst_n;
+      if (dp_rst_seen_q != dp_rst_n && (mm_ver_q || mm_rsp_q)) vg_sva_meas_pkg::pwr_mm_rst_hits++;
     end
   end
 
@@ -431,6 +471,90 @@ module vg_pwr_hs_sva (
       gate_en[G_TXQ_CORE] || gate_en[G_TXMM] || gate_en[G_TXFR] || gate_en[G_RXMAC] ||
       gate_en[G_RXCLS_CORE] |=> gate_en[G_STATS])
   else $error("vg_pwr_hs_sva: STATS enable low in the cycle after the enable of an event source");
+
+  // ---- cross-domain follow terms ----
+  // Source levels read at every destination edge, newest in bit 0.
+  logic [XD_LAT+XD_HOLD+1:0] txqh_en_h;  // TXQ_HOST enable at clk_core
+  logic [XD_LAT+1:0]         rxch_busy_h;  // RXCLS_HOST busy at clk_core
+  logic [XD_LAT+XD_HOLD+1:0] rxcc_busy_h;  // RXCLS_CORE busy at clk_host
+  wire                       rst_host_all_n = rst_host_n && rst_n;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txqh_en_h   <= '0;
+      rxch_busy_h <= '0;
+    end else begin
+      txqh_en_h   <= {txqh_en_h[XD_LAT+XD_HOLD:0], gate_en[G_TXQ_HOST]};
+      rxch_busy_h <= {rxch_busy_h[XD_LAT:0], !rxcls_host_idle};
+    end
+  end
+
+  always_ff @(posedge clk_host or negedge rst_host_all_n) begin
+    if (!rst_host_all_n) rxcc_busy_h <= '0;
+    else rxcc_busy_h <= {rxcc_busy_h[XD_LAT+XD_HOLD:0], !rxcls_core_idle};
+  end
+
+  // Bit i of a history holds the level read i + 1 edges before the current one.
+  function automatic logic held_term(logic [XD_LAT+XD_HOLD+1:0] h);
+    logic t = 1'b0;
+    for (int k = XD_LAT; k <= XD_LAT + XD_HOLD; k++) t |= h[k-1] && h[k];
+    return t;
+  endfunction
+
+  logic txqh_term;
+  logic rxcc_term;
+  logic rxch_term;
+  assign txqh_term = held_term(txqh_en_h);
+  assign rxcc_term = held_term(rxcc_busy_h);
+  assign rxch_term = rxch_busy_h[XD_LAT-1] && rxch_busy_h[XD_LAT];
+
+  f_txq_host_core :
+  assert property (@(posedge clk) disable iff (!rst_all_n) txqh_term |-> gate_en[G_TXQ_CORE])
+  else $error("vg_pwr_hs_sva: TXQ_CORE enable low %0d core cycles after the TXQ_HOST enable",
+              XD_LAT);
+
+  f_rxcls_host_core :
+  assert property (@(posedge clk) disable iff (!rst_all_n) rxch_term |-> gate_en[G_RXCLS_CORE])
+  else $error("vg_pwr_hs_sva: RXCLS_CORE enable low %0d core cycles after RXCLS_HOST was busy",
+              XD_LAT);
+
+  f_rxcls_core_host :
+  assert property (@(posedge clk_host) disable iff (!rst_host_all_n)
+      rxcc_term |-> gate_en[G_RXCLS_HOST])
+  else $error("vg_pwr_hs_sva: RXCLS_HOST enable low %0d host cycles after RXCLS_CORE was busy",
+              XD_LAT);
+
+  // ---- time-stamp unit record into the statistics unit (statistics page, "tsu input
+  // register"; stats_tsu_ev_pending is a wake term of STATS) ----
+  a_tsu_st_wait :
+  assert property (@(posedge clk) disable iff (!rst_all_n)
+      tsu_st_valid && !run_stats |=> stats_tsu_ev_pending)
+  else $error("vg_pwr_hs_sva: tsu record with STATS stopped not held in the tsu input register");
+
+  a_tsu_st_direct :
+  assert property (@(posedge clk) disable iff (!rst_all_n)
+      tsu_st_valid && run_stats && !stats_tsu_ev_pending |=> !stats_tsu_ev_pending)
+  else $error("vg_pwr_hs_sva: tsu record with STATS running and the register empty held");
+
+  a_tsu_st_held :
+  assert property (@(posedge clk) disable iff (!rst_all_n)
+      stats_tsu_ev_pending && !run_stats |=> stats_tsu_ev_pending)
+  else $error("vg_pwr_hs_sva: tsu input register emptied while STATS was stopped");
+
+  a_tsu_st_taken :
+  assert property (@(posedge clk) disable iff (!rst_all_n)
+      stats_tsu_ev_pending && run_stats && !tsu_st_valid |=> !stats_tsu_ev_pending)
+  else $error("vg_pwr_hs_sva: tsu input register still full after a STATS cycle");
+
+  a_tsu_st_source :
+  assert property (@(posedge clk) disable iff (!rst_all_n)
+      !$past(stats_tsu_ev_pending) && stats_tsu_ev_pending |-> $past(tsu_st_valid))
+  else $error("vg_pwr_hs_sva: tsu input register filled without a tsu record");
+
+  f_tsu_stats :
+  assert property (@(posedge clk) disable iff (!rst_all_n)
+      stats_tsu_ev_pending |=> gate_en[G_STATS])
+  else $error("vg_pwr_hs_sva: STATS enable low in the cycle after the tsu input register filled");
 
   // ---- counts: transfers, and transfer-free cycles with one end stopped ----
   typedef enum int {

@@ -26,13 +26,14 @@ class vg_pre_test_rx extends vg_pre_test_base;
   int smd_err = 0;
   int frag_rx = 0;
   int n_deliver = 0;
+  int n_exp[8] = '{default: 0};  // frames expected at the host RX, per class of the model
 
   localparam byte unsigned SMD_S[4] = '{8'he6, 8'h4c, 8'h7f, 8'hb3};
   localparam byte unsigned SMD_C[4] = '{8'h61, 8'h52, 8'h9e, 8'h2a};
   localparam byte unsigned FCNT[4] = '{8'he6, 8'h4c, 8'h7f, 8'hb3};
 
-  function new(vg_env env);
-    super.new("preempt_rx_errors_25g", env, 1'b1);
+  function new(vg_env env, string name = "preempt_rx_errors_25g", bit s25g = 1'b1);
+    super.new(name, env, s25g);
     watchdog_cycles = 4_000_000;
   endfunction
 
@@ -78,6 +79,7 @@ class vg_pre_test_rx extends vg_pre_test_base;
       return;
     end
     env.sb_rx.add_expected(r);
+    n_exp[r.cls]++;
     n_deliver++;
   endfunction
 

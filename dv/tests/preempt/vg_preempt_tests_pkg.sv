@@ -14,6 +14,8 @@ package vg_top_tests_pkg;
   `include "vg_pre_test_mix.svh"
   `include "vg_pre_test_verify.svh"
   `include "vg_pre_test_rx.svh"
+  `include "vg_pre_test_rx_link.svh"
+  `include "vg_pre_test_rx_cmd.svh"
   `include "vg_pre_test_latency_mode.svh"
   `include "vg_pre_test_vr_wait.svh"
   `include "vg_pre_link_sb.svh"
@@ -26,6 +28,8 @@ package vg_top_tests_pkg;
     vg_pre_test_mix     t_mix;
     vg_pre_test_verify  t_ver;
     vg_pre_test_rx      t_rx;
+    vg_pre_test_rx_link t_rxl;
+    vg_pre_test_rx_cmd  t_rxc;
     vg_pre_test_latency_mode t_lm;
     vg_pre_test_vr_wait t_vr;
     vg_pre_test_link    t_lk;
@@ -55,6 +59,14 @@ package vg_top_tests_pkg;
       "preempt_rx_errors_25g": begin
         t_rx = new(env);
         return t_rx;
+      end
+      "preempt_rx_link_25g", "sensor_preempt_rx_link_10g": begin
+        t_rxl = new(env, name, name == "preempt_rx_link_25g");
+        return t_rxl;
+      end
+      "preempt_rx_cmd_25g", "sensor_preempt_rx_cmd_10g": begin
+        t_rxc = new(env, name, name == "preempt_rx_cmd_25g");
+        return t_rxc;
       end
       "preempt_latency_ct_25g": begin
         t_lm = new(env, name, 1'b1, 0);

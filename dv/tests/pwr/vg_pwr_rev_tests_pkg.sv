@@ -22,6 +22,7 @@ package vg_top_tests_pkg;
   `include "vg_pwr_test_rev_fault.svh"
   `include "vg_pwr_test_rev_fc.svh"
   `include "vg_pwr_test_rev_merge_rx.svh"
+  `include "vg_pwr_test_rev_mm_rst.svh"
   `include "vg_pwr_test_rev_cg_mask.svh"
   `include "vg_pwr_test_rev_tvalid_q.svh"
   `include "vg_pwr_test_rev_gcl_wr.svh"
@@ -33,10 +34,15 @@ package vg_top_tests_pkg;
     vg_pwr_test_rev_fault      t_f;
     vg_pwr_test_rev_fc         t_c;
     vg_pwr_test_rev_merge_rx   t_m;
+    vg_pwr_test_rev_mm_rst     t_mr;
     vg_pwr_test_rev_cg_mask    t_k;
     vg_pwr_test_rev_tvalid_q   t_v;
     vg_pwr_test_rev_gcl_wr     t_g;
     case (name)
+      "pwr_rev_mm_rst_25g": begin
+        t_mr = new(name, env, 1'b1);
+        return t_mr;
+      end
       "pwr_rev_hold_25g": begin
         t_h = new(name, env, 1'b1);
         return t_h;

@@ -41,6 +41,7 @@ class vg_pwr_wake_mon;
     int  lane;          // 0 or 4
     longint k;
     longint te_k;       // sample in which t_e was seen
+    longint pulse_k;    // clk_core edge that raised this start's ra_rx_sof_wake (-1: none)
   } rec_t;
 
   localparam int NPH = 8;
@@ -180,6 +181,7 @@ class vg_pwr_wake_mon;
             s = pend.pop_front();
             r.k = k;
             r.te_k = s.te_k;
+            r.pulse_k = s.pulse_k;
             r.lane = lane;
             r.phase_bin = s.phase_bin;
             r.margin = run ? int'(k - run_start_k) : -1;

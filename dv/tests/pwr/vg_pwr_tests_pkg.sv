@@ -19,6 +19,7 @@ package vg_top_tests_pkg;
   `include "vg_pwr_test_wake_probe.svh"
   `include "vg_pwr_test_wake_mon.svh"
   `include "vg_pwr_test_wake.svh"
+  `include "vg_pwr_test_sof_hold.svh"
 `endif
 `ifdef VG_PWR_MIX
   // Mixed test with preemption and flow control: it runs on the flow-control test base and its
@@ -42,6 +43,7 @@ package vg_top_tests_pkg;
     vg_pwr_test_wake_loss t_l;
 `ifdef VG_PWR_WAKE_PROBE
     vg_pwr_test_wake    t_w;
+    vg_pwr_test_sof_hold t_sh;
     case (name)
       "pwr_wake_margin_25g": begin
         t_w = new(name, env, 1'b1);
@@ -50,6 +52,10 @@ package vg_top_tests_pkg;
       "pwr_wake_margin_10g": begin
         t_w = new(name, env, 1'b0);
         return t_w;
+      end
+      "pwr_sof_hold_25g", "pwr_sof_hold_10g": begin
+        t_sh = new(name, env, name == "pwr_sof_hold_25g");
+        return t_sh;
       end
       default: ;
     endcase

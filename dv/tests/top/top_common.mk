@@ -1,16 +1,17 @@
 # Files and options shared by the top-level tests of vg_tsn_mac (tb_vg_top, +TEST=<name>).
 VG_TOP_TB_FILES = -f rtl/vg_tsn_mac.f -f rtl/common/tech/sim/sim_models.f \
-  dv/env/vg_dv_pkg.sv dv/agents/vg_clk_if.sv dv/agents/vg_axis_if.sv dv/agents/vg_apb_if.sv \
+  dv/sva/vg_sva_meas_pkg.sv dv/env/vg_dv_pkg.sv dv/agents/vg_clk_if.sv dv/agents/vg_axis_if.sv dv/agents/vg_apb_if.sv \
   dv/agents/vg_pma_if.sv dv/agents/vg_misc_if.sv dv/agents/vg_ptp_if.sv \
   dv/tests/top/vg_top_tests_pkg.sv \
   dv/tests/top/tb_vg_top.sv dv/model/vg_crc_dpi.c \
   dv/sva/vg_async_fifo_sva.sv dv/sva/vg_sync_fifo_sva.sv dv/sva/vg_skid_buf_sva.sv \
   dv/sva/vg_cdc_handshake_sva.sv dv/sva/vg_cdc_pulse_sva.sv dv/sva/common_bind.sv \
-  dv/sva/vg_rxcls_sva.sv dv/sva/rxcls_bind.sv \
+  dv/sva/vg_rxcls_sva.sv dv/sva/rxcls_bind.sv dv/sva/vg_rxcls_cmd_sva.sv dv/sva/rxcls_cmd_bind.sv \
   dv/sva/vg_tsel_sva.sv dv/sva/vg_tsel_ctxq_sva.sv dv/sva/vg_tsel_cbs_sva.sv \
   dv/sva/vg_tsel_exec_sva.sv dv/sva/vg_tsel_grant_sva.sv dv/sva/tsel_bind.sv $(VG_IF_SVA_FILES) \
   dv/sva/vg_stats_sva.sv dv/sva/stats_bind.sv \
-  dv/sva/fec/vg_fec_dec_sva.sv dv/sva/fec/vg_fec_dec_trap_sva.sv dv/sva/fec/fec_bind.sv
+  dv/sva/fec/vg_fec_dec_sva.sv dv/sva/fec/vg_fec_dec_trap_sva.sv dv/sva/fec/fec_bind.sv \
+  dv/sva/pcs/vg_pcs_tx_tsdly_sva.sv dv/sva/pcs/pcs_tx_tsdly_bind.sv
 # Unit-to-unit interface checkers and their binds (dv/sva/if/README.rst); every build of
 # vg_tsn_mac from VG_TOP_TB_FILES (top, TX-path and RX-path tests) compiles and binds them.
 VG_IF_SVA_FILES = dv/sva/if/vg_if_txq_ctx_sva.sv dv/sva/if/vg_if_tsel_grant_sva.sv \

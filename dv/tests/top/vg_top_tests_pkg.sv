@@ -12,6 +12,7 @@ package vg_top_tests_pkg;
   `include "vg_test_pcs_rx_errors.svh"
   `include "vg_test_ptp_base.svh"
   `include "vg_test_ptp_ts.svh"
+  `include "vg_test_ptp_ts_ret.svh"
   `include "vg_test_ptp_clock.svh"
   `include "vg_test_ptp_onestep.svh"
   `include "vg_test_ptp_cpl.svh"
@@ -31,6 +32,7 @@ package vg_top_tests_pkg;
     vg_test_rx_filter  t_rf;
     vg_test_pcs_rx_errors t_pe;
     vg_test_ptp_ts     t_pts;
+    vg_test_ptp_ts_ret t_ptr;
     vg_test_ptp_clock  t_pclk;
     vg_test_ptp_onestep t_p1s;
     vg_test_ptp_cpl    t_pcpl;
@@ -52,6 +54,14 @@ package vg_top_tests_pkg;
       "pcs_rx_errors_10g": begin t_pe = new(env); return t_pe; end
       "ptp_ts_25g": begin t_pts = new(name, env, 1'b1); return t_pts; end
       "ptp_ts_10g": begin t_pts = new(name, env, 1'b0); return t_pts; end
+      "ptp_ts_ret_25g", "ptp_ts_ret_pma_fast_25g": begin
+        t_ptr = new(name, env, 1'b1);
+        return t_ptr;
+      end
+      "ptp_ts_ret_10g", "ptp_ts_ret_pma_fast_10g": begin
+        t_ptr = new(name, env, 1'b0);
+        return t_ptr;
+      end
       "ptp_clock_25g": begin t_pclk = new(name, env, 1'b1); return t_pclk; end
       "ptp_clock_10g": begin t_pclk = new(name, env, 1'b0); return t_pclk; end
       "ptp_onestep_25g": begin t_p1s = new(name, env, 1'b1); return t_p1s; end

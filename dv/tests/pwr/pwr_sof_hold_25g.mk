@@ -1,0 +1,9 @@
+# Power, gateway at 25G (hold 36): the RX start-of-frame hold against the wait of every start word from
+# its wake pulse to the RX MAC, with the rate-adapter FIFO at its highest level (+100/-100 ppm)
+# and at 0 and -100/+100 ppm; slack at least one cycle (vg_pwr_test_sof_hold.svh). One seed.
+TESTS += pwr_sof_hold_25g
+pwr_sof_hold_25g_TOP          = tb_vg_top
+pwr_sof_hold_25g_FILES        = $(PWR_WAKE_TB_FILES)
+pwr_sof_hold_25g_ARGS         = $(PWR_WAKE_TB_ARGS) -GCFG=0
+pwr_sof_hold_25g_PLUSARGS     = +TEST=pwr_sof_hold_25g
+pwr_sof_hold_25g_SEEDS        = 1
