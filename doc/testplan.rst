@@ -1528,7 +1528,8 @@ Checkers of these tests:
 * Bound checkers (``dv/sva/pwr_bind.sv``, in every top-level, TX-path and RX-path build):
   ``vg_pwr_gate_sva`` per gate (``pwr_run_<u>`` is 1 in a cycle exactly when ``clk_<u>`` has
   an edge at its end; ``dft_cg_test_en`` held gives an edge every cycle and ``pwr_run`` 1;
-  ``<u>_idle`` does not change across a cycle without an edge), ``vg_pwr_q_sva`` (accept and
+  ``<u>_idle`` does not change across a cycle without an edge, except in the cycles of the
+  unit's datapath reset, which is asynchronous), ``vg_pwr_q_sva`` (accept and
   deny never together, each rises only while ``quiesce_req`` is high and falls only while it
   is low; ``wake`` only with accept), ``vg_pwr_xfer_sva`` (``s_axis_tx_tready`` low while
   TXQ_HOST is stopped, ``m_axis_rx_tvalid`` low while RXCLS_HOST is stopped; ``rb_req`` of the
@@ -2181,6 +2182,53 @@ the simulation time in picoseconds of its first failure.
        idle words from the closed framer while the RS state is send remote fault)
      - the run stops on the first property
 
+   * - ``rtl/pwr/vg_pwr_cgctl.v``, four faults in one copy: ``follow_w[VG_GATE_TXQ_CORE] =
+       txqh_wake_w || gate_en[VG_GATE_TSEL];``, ``... = gate_en[VG_GATE_TSEL];`` (TXQ_HOST no
+       longer a follow term of TXQ_CORE); ``... = gate_en[VG_GATE_RXMAC] || rxch_busy_w ||
+       resume_w;``, ``... = gate_en[VG_GATE_RXMAC] || resume_w;`` (RXCLS_HOST busy no longer a
+       follow term of RXCLS_CORE); ``follow_w[VG_GATE_RXCLS_HOST] = rxcc_wake_w;``, ``... =
+       1'b0;``; ``wake_w[VG_GATE_STATS] = stats_ev_pending || rb_wake[VG_GATE_STATS];``,
+       ``... = rb_wake[VG_GATE_STATS];`` (no tsu input register wake)
+     - ``pwr_gate_random_25g``, with ``+verilator+error+limit+1000000``
+     - ``f_rxcls_core_host`` (2,787,100,000), ``f_txq_host_core`` (6,547,500,000), then both
+       on most cycles up to the error limit; ``f_rxcls_host_core`` and the ``a_tsu_st_*`` /
+       ``f_tsu_stats`` properties did not fire (no tsu record in this test)
+     - the run stops at the error limit
+   * - ``vg_pwr_cgctl.v``, in the ``g_core`` branch of the gate registers: ``.idle
+       (unit_idle[g]),``, ``.idle (1'b1),`` (every core-domain gate closes after its hold
+       whatever its unit does), with the run masks removed in one copy from ``tsel_X_grant``
+       (``vg_tsel.v``), ``txmm_X_ready``, ``txmm_fc_ready``, ``txmm_valid``, ``txmm_irq_ev``
+       (``vg_txmm.v``), ``txq_irq_ev`` (``vg_txq_ctl.v``), ``txfr_fc_valid``, ``txfr_ts_req``,
+       ``txfr_ts_end`` (``vg_txfr.v``), ``rxm_ts_take``, ``rxm_verify_rx``, ``rxm_respond_rx``,
+       ``rxm_st_valid``, ``rxm_mm_st_valid`` (``vg_rxmac.v``), ``rxc_irq_ev[0]``,
+       ``rxc_st_valid`` (``vg_rxcls.v``), ``stats_irq_ev`` (``vg_stats.v``): each ``x &&
+       pwr_run_<u>``, ``x``
+     - ``pwr_gate_random_25g`` seeds 1 and 2 (stopped by hand after 5 and 2 minutes), with
+       ``+verilator+error+limit+1000000``
+     - ``a_exp_word`` (2,305,580,000; seed 2 2,000,940,000), ``a_st_rxc`` (2,807,340,000, 25
+       times), ``a_ra_frame_word`` (3,393,580,000), ``a_rxm_word`` (3,790,380,000); none of the
+       other transfer properties
+     - the gates reopen by their wake terms while their units work, so few pulses met a
+       stopped end
+
+   * - ``vg_pwr_cgctl.v``: ``follow_w[VG_GATE_RXCLS_CORE] = gate_en[VG_GATE_RXMAC] ||
+       rxch_busy_w || resume_w;``, ``... = gate_en[VG_GATE_RXMAC] || resume_w;`` (RXCLS_HOST
+       busy no longer a follow term of RXCLS_CORE), alone
+     - ``pwr_gate_random_25g`` seeds 1 and 2, with ``+verilator+error+limit+1000000``
+     - ``f_rxcls_host_core`` (4,504,620,000, 83 times; seed 2 12,161,580,000, 36 times)
+     - the test's own checks pass
+
+   * - ``vg_pwr_cgctl.v``, two faults in one copy: ``assign mm_in_w = {rxm_respond_rx,
+       rxm_verify_rx} & {2{txmm_merge_en}};``, ``assign mm_in_w = {1'b0, rxm_verify_rx} &
+       {2{txmm_merge_en}};`` (respond events never enter the register); ``mm_ev_q <= mm_in_w |
+       (mm_ev_q & {2{!gate_run[VG_GATE_TXMM]}});``, ``mm_ev_q <= mm_in_w | (mm_ev_q &
+       {!gate_run[VG_GATE_TXMM], 1'b1});`` (the verify bit never cleared)
+     - ``pwr_rev_merge_rx_25g`` seeds 1 and 2, with ``+verilator+error+limit+1000000``
+     - ``a_mm_respond_capture`` (17,990,700,000; seed 2 16,265,260,000), ``a_mm_respond_bound``
+       (18,000,940,000; 16,275,500,000), ``a_mm_verify_once`` and ``a_mm_verify_source``
+       (53,280,300,000; 51,836,460,000)
+     - test fails (its gating monitor: TXQ_CORE kept running by the stuck verify event)
+
 The last two rows were run (seed 1) on a copy of the working tree on commit ``ba516f5`` with the
 merge-event register and the framer's fault stage as changes not yet committed (committed since
 in ``c78e719`` and ``ad12af5``; the mutants were not run again on those commits), and the
@@ -2201,6 +2249,19 @@ survived, and no mutant of their masks was run). A run mask on a one-cycle pulse
 the unit's idle rule makes redundant (the unit never stops with that output high; the unit pages
 give that argument with each such mask) cannot be shown missing by these properties; no such
 mask fault was run, and none is claimed equivalent.
+
+The last rows (the four cgctl faults and the closing gates with the run masks removed, and the
+merge-event and RXCLS_HOST rows below, if present) were run on copies of the tree of this
+branch under ``build/``, never on the product, with the checker as it is now. Shown to fire
+there: ``f_txq_host_core``, ``f_rxcls_core_host``, ``f_rxcls_host_core``, ``a_exp_word``,
+``a_st_rxc``, ``a_ra_frame_word``, ``a_rxm_word``, ``a_mm_respond_capture``,
+``a_mm_respond_bound``, ``a_mm_verify_once``, ``a_mm_verify_source``. ``pwr_rev_mm_rst_25g``
+reached two datapath soft resets that began or ended with a verify event in the merge-event
+register, and no ``a_mm_*`` property fired there (the soft-reset case of ``a_mm_*_source``
+that reasoning had raised). Still not shown to fire by a planted fault nor checked
+with the event they need in a test: ``a_tsu_st_*`` and ``f_tsu_stats`` (no test drops a
+timestamp completion while the statistics gate is closed), and the properties listed in the
+paragraph above except those named here.
 
 Not checked by the wake tests: the wake with ``PWR_CG_HOLD`` other than 16 and in DRAIN or
 QUIESCED (the start-of-frame hold covers them by the power page's argument); a synchronizer

@@ -11,7 +11,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_txq_host),
     .run    (pwr_run_txq_host),
     .idle   (txq_host_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_host_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("TXQ_CORE")
@@ -21,7 +22,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_txq_core),
     .run    (pwr_run_txq_core),
     .idle   (txq_core_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("TSEL")
@@ -31,7 +33,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_tsel),
     .run    (pwr_run_tsel),
     .idle   (tsel_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("TXMM")
@@ -41,7 +44,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_txmm),
     .run    (pwr_run_txmm),
     .idle   (txmm_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("TXFR")
@@ -51,7 +55,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_txfr),
     .run    (pwr_run_txfr),
     .idle   (txfr_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("RXMAC")
@@ -61,7 +66,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_rxmac),
     .run    (pwr_run_rxmac),
     .idle   (rxmac_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("RXCLS_CORE")
@@ -71,7 +77,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_rxcls_core),
     .run    (pwr_run_rxcls_core),
     .idle   (rxcls_core_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("RXCLS_HOST")
@@ -81,7 +88,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_rxcls_host),
     .run    (pwr_run_rxcls_host),
     .idle   (rxcls_host_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_host_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("STATS")
@@ -91,7 +99,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_stats),
     .run    (pwr_run_stats),
     .idle   (stats_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_q_sva u_pwr_q_sva (
     .clk   (clk_host),

@@ -6,8 +6,10 @@
 //   cycles after dft_cg_test_en changes);
 // - dft_cg_test_en held high forces the gate open: an edge on every clock edge, run high;
 // - the idle flag is registered on the gated clock: it does not change across an edge the
-//   unit does not see (an asynchronous datapath reset while the gate is closed would also
-//   change it; no test resets the datapath with gating enabled).
+//   unit does not see, except by the unit's asynchronous datapath reset (dp_rst_n), which may
+//   change it while the gate is closed: the check skips the falling edges at which dp_rst_n
+//   is low or was low at the falling edge before (pwr_rev_mm_rst_25g resets the datapath with
+//   every gate enabled).
 // The edge check works at the falling edge of clk: gclk_rose records a rising edge of the
 // gated clock in the high phase, run_q the run level of the cycle that ended at that edge.
 module vg_pwr_gate_sva #(
@@ -20,7 +22,9 @@ module vg_pwr_gate_sva #(
     input logic gclk,
     input logic run,
     input logic idle,
-    input logic test_en
+    input logic test_en,
+    // the unit's datapath reset (asynchronous, in the same domain)
+    input logic dp_rst_n
 );
   localparam int START_CYCLES = 8;  // the unit resets are released a few cycles after rst_n
   logic       gclk_rose = 1'b0;
@@ -38,6 +42,8 @@ module vg_pwr_gate_sva #(
 
   logic idle_neg_q = 1'b0;
   always @(negedge clk) idle_neg_q <= idle;
+  logic dp_neg_q = 1'b0;
+  always @(negedge clk) dp_neg_q <= dp_rst_n;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,7 +81,7 @@ module vg_pwr_gate_sva #(
   // Checked at the falling edge, where neither clock changes the flag: with no gated edge in
   // the high phase just ended, the flag equals its value at the previous falling edge.
   a_idle_held :
-  assert property (@(negedge clk) disable iff (!rst_n || !run_known)
+  assert property (@(negedge clk) disable iff (!rst_n || !run_known || !dp_rst_n || !dp_neg_q)
       !gclk_rose |-> idle == idle_neg_q)
   else $error("vg_pwr_gate_sva (%s): idle flag changed without an edge of the gated clock", GATE);
 endmodule

@@ -9,8 +9,10 @@
 // datapath resets that begin, or end, with the register set (vg_sva_meas_pkg); its a_mm_*
 // properties (capture, held, once, source, bound) check every cycle around them; the sweep
 // stops after three such resets. Fails unless a reset met a pending event. Then host TX and
-// partner frames pass as the model predicts (line and host RX scoreboards); the gating monitor
-// is not judged (the soft resets stop the datapath under it).
+// partner frames pass as the model predicts (line and host RX scoreboards); the gating
+// monitor's idle gaps are not judged during the sweep (after a soft reset the statistics
+// unit's init sweep keeps STATS running: seen 81 to 92 core cycles from the idle moment to
+// its close, above the 64 of the idle target, which a reset is not) nor at the end.
 // METRIC pwr_mm_rst_pending_hits (resets that began or ended with an event pending).
 class vg_pwr_test_rev_mm_rst extends vg_pwr_test_rev_merge_rx;
   function new(string name, vg_env env, bit s25g);
@@ -32,6 +34,9 @@ class vg_pwr_test_rev_mm_rst extends vg_pwr_test_rev_merge_rx;
     set_gating(vg_pwr_model::CG_ALL);
     env.g_core.wait_cycles(300);
     env.reg_read(16'h0010, mac);
+    // The gating monitor does not judge the idle gaps of the sweep: after each soft reset the
+    // statistics unit's init sweep keeps STATS running (statistics page, "Reset").
+    chk.gaps_on = 1'b0;
     for (int d = 0; d <= 240; d += 2) begin
       hits = vg_sva_meas_pkg::pwr_mm_rst_hits;
       wait_closed(9'h1 << vg_pwr_model::G_TXMM, 2000, $sformatf("before trial d %0d", d));
@@ -55,6 +60,8 @@ class vg_pwr_test_rev_mm_rst extends vg_pwr_test_rev_merge_rx;
     vg_report::metric("pwr_mm_rst_pending_hits", real'(vg_sva_meas_pkg::pwr_mm_rst_hits), "resets");
     if (vg_sva_meas_pkg::pwr_mm_rst_hits == 0)
       fail("no soft reset met a pending merge event: the case was not reached");
+    env.g_core.wait_cycles(2000);
+    chk.gaps_on = 1'b1;
     env.serdes.lp.framer.ipg = 12;
     for (int i = 0; i < 4; i++) begin
       send_tx(tx_frame(pick_len(64, max_len)));

@@ -163,6 +163,7 @@ from `make synth` runs of commit a9067b5.
 | Cut-through express latency, first beat to first 66-bit block at the PMA interface, at the reset settings (`TXQ_CT_THRESH` = one buffer line) | max 28.96 / 29.17 / 29.23, min 27.39, avg 28.20 to 28.47 core cycles (3 seeds) | at most 32 core cycles | `make test-tx_ct_latency` |
 | Express start while a 1518-octet preemptable frame is on the line, every word offset of the preemptable frame (store-and-forward express, `ADD_FRAG_SIZE` 0) | `preempt_express_latency_cycles` min 27.3, avg 30.6, max 38.8 core cycles; `preempt_offsets_reached` 191/191 (seed 1) | within 40 core cycles | `make test-preempt_latency_25g` |
 | TX two-step timestamps against the SerDes model, all 32 gearbox phases, 100 ppm | 25G 0.683, 10G 0.685, sensor port 10G 0.686 core cycles worst; completions 0.676 / 0.611 | within one core cycle | `make test-ptp_ts_25g`, `make test-ptp_ts_10g`, `make test-sensor_ptp_ts_10g`, `make test-ptp_cpl_25g` |
+| TX phase-record return with back-to-back 64-octet frames, all two-step, every TX gearbox phase (runs of this branch, not of `.ci/run`) | worst return 8 core cycles at 25G, 12 at 10G (PMA -100 and +100 ppm; slot 41); PCS TX FIFO write-side level of a marked block at most 10 / 9 blocks (25G, -100 / +100 ppm), 11 (10G); closest marked pops 9 core cycles at 25G; timestamps 0.691 / 0.684 (25G), 0.686 / 0.689 (10G) core cycles worst; every record presented 42 cycles after its pop | return within the slot; timestamps within one core cycle | `make test-ptp_ts_ret_25g`, `make test-ptp_ts_ret_pma_fast_25g`, `make test-ptp_ts_ret_10g`, `make test-ptp_ts_ret_pma_fast_10g` |
 | RX timestamps against the SerDes model, all 66 bit offsets and 64 RX word phases, 100 ppm | 25G 0.660, 10G 0.685, sensor port 10G 0.665 core cycles worst | within one core cycle | the same |
 | One-step updates (residence modulo one second from the reserved-field ingress time, Sync origin), the same frame's completion and zlib FCS | 25G 0.849 / 0.761 (seeds 1, 2), 10G 0.843 core cycles worst; 142 / 134 / 140 updated frames each equal to the model's frame for its completion (29 / 27 / 30 origin Syncs, 39 / 44 / 72 with egress below ingress across a seconds boundary) | within one core cycle | `make test-ptp_onestep_25g`, `make test-ptp_onestep_10g` |
 | Express start behind a 1518-octet preemptable frame in the other modes, every word offset (seed 1 each) | cut-through express, from the first beat: min 27.44, avg 30.73, max 38.13 core cycles (offset 153, where the frame is left uncut); `ADD_FRAG_SIZE` 1 / 2 / 3 (store-and-forward): max 39.09 / 47.33 / 55.09, every step at least 1.18 cycles inside the bound of its offset | 40 core cycles (cut-through); 40 plus the words of the longer minimum fragment not yet sent (`ADD_FRAG_SIZE` 1 to 3) | `make test-preempt_latency_ct_25g`, `make test-preempt_latency_afs1_25g` .. `afs3_25g` |
@@ -177,6 +178,8 @@ from `make synth` runs of commit a9067b5.
 | Statistics under random traffic with snapshot and clear, and over-rate bursts | 113 counters equal to the model in every round; over-rate bursts counted (`STATS_OVF_COUNT`) and flagged | every counter exact; no silent loss | `make test-stats_overrate`, `make test-stats_rmw` |
 | Clock gating: every gated clock off after the block goes idle (reset hold 16) | `cg_off_cycles_max` 30 / 29 core cycles (seeds 1, 2); sensor port 10G 29; one short received frame 30 (25G), 29 (10G), 30 (sensor port); receive-only traffic with `MERGE_EN` 34; with preemption, PFC and interrupt causes 34, sensor port 43 (seed 1, this branch) | within 64 core cycles | `make test-pwr_gate_idle_25g`, `make test-sensor_pwr_gate_idle_10g`, `make test-pwr_rev_rx1_25g`, `make test-pwr_rev_rx1_10g`, `make test-sensor_pwr_rev_rx1_10g`, `make test-pwr_rev_merge_rx_25g`, `make test-pwr_mix_25g`, `make test-sensor_pwr_mix_10g` |
 | RX start-of-frame wake: margin from the RX MAC's first gated edge to the frame's first word at its input, arrival swept against the gate's close, clock phase and +-100 ppm | `rx_wake_margin_cycles_min` 9 (25G), 28 (gateway 10G), 14 (sensor port); wake latency max 5.0 core cycles; no word lost | margin of at least 1 cycle, no loss at line rate | `make test-pwr_wake_margin_25g`, `make test-pwr_wake_margin_10g`, `make test-sensor_pwr_wake_margin_10g` |
+| RX start-of-frame hold against the wait of each start word from its wake pulse to the RX MAC, rate-adapter FIFO at its highest level (+100/-100 ppm), 0 and -100/+100 ppm (runs of this branch) | wait at most 21 core cycles of a hold of 36 (25G), 53 of 84 (gateway 10G), 28 of 44 (sensor port 10G): `rx_sof_hold_slack_min_cycles` 15, 31, 16 (seed 1) | slack of at least 1 cycle | `make test-pwr_sof_hold_25g`, `make test-pwr_sof_hold_10g`, `make test-sensor_pwr_sof_hold_10g` |
+| RX classifier command FIFOs under minimum frames and fragments of both contexts, discards, runts, host RX stalled with tail drops (runs of this branch) | at most 1 command in each FIFO and 1 in both together (gateway and sensor port, seeds 1, 2); no push into a full FIFO | the page's bound: 3 in both (gateway), 2 (sensor port) | `make test-preempt_rx_cmd_25g`, `make test-sensor_preempt_rx_cmd_10g` |
 | Quiesce accept time, request to accept at the ports, traffic in both directions | `quiesce_accept_cycles_max` 194 / 233 (seeds 1, 2) of a bound of 293 at 25G; 206 (race test); sensor port 10G 514 of 581 | one maximum frame time plus 100 core cycles (293 at 25G, 581 at 10G for 1518 octets) | `make test-pwr_quiesce_25g`, `make test-pwr_quiesce_race_25g`, `make test-sensor_pwr_quiesce_10g` |
 | Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer) | 15 of 15 SymbiYosys tasks proved | all | `make formal` |
 | Test runs | 282 passed, 0 failed; 4 runs of the known-issue tests below failed (printed as KNOWN) | all pass | `make test` |
@@ -279,20 +282,29 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   tests no gate stops, so there it cannot fail, and several of its properties (listed in the
   test plan) were never made to fire by a planted fault. The cross-domain follow terms
   (TXQ_HOST to TXQ_CORE, RXCLS_CORE and RXCLS_HOST) and the hand-over of the time-stamp
-  unit's statistics record are checked by no property. The checker's `a_mm_*_source`
-  properties could fire after a datapath-only soft reset with an event pending (reasoning,
-  not seen). A shaper loses up to two cycles of idleSlope when its class starts waiting
-  while the selector's clock is stopped. The RX start-of-frame hold (36, 84 or 44 cycles per
-  configuration and speed) is a design figure: no test measures it against the worst
-  rate-adapter FIFO level. The quiesce accept waits at least 10 cycles in DRAIN (the ingress
+  unit's statistics record are now checked by `vg_pwr_hs_sva` (`f_txq_host_core`,
+  `f_rxcls_host_core`, `f_rxcls_core_host`, `a_tsu_st_*`, `f_tsu_stats`); the tsu properties
+  are reached by no test (no power test drops a timestamp completion while STATS is closed),
+  and planted faults in copies of the tree made `f_txq_host_core`, `f_rxcls_core_host` and
+  `f_rxcls_host_core` fire (test plan, "Power"); `vg_pwr_gate_sva` now skips its idle-flag
+  check in the cycles of a datapath reset (asynchronous, it may change a closed unit's flag). `pwr_rev_mm_rst_25g` resets the datapath with a verify event pending in pwr's merge-event
+  register (2 of 121 soft resets met it, seed 1): no `a_mm_*` property fired. After a soft
+  reset with gating on, STATS closes 81 to 92 core cycles after the idle moment (its init
+  sweep runs), above the 64 of the idle target; that test does not judge those gaps. A shaper loses up to two cycles of idleSlope
+  when its class starts waiting while the selector's clock is stopped. The RX start-of-frame
+  hold (36, 84 or 44 cycles per configuration and speed) is measured against the start words'
+  wait in the rate adapter at +-100 ppm with the FIFO at its highest level (`make
+  test-pwr_sof_hold_25g` and the 10G tests; results table). The quiesce accept waits at least 10 cycles in DRAIN (the ingress
   stop's round trip), and that allowance, the 10-cycle synchronizer allowance of the bound
   and the host TVALID race at the accept decision hold at the stated 250 MHz host clock
   only. The formal proof of the sequencer and the wake sweep reach the first-cycle wake
   rule; the gating monitor's idle moment counts a received frame until its last word leaves
   the rate adapter. `PWR_CG_EN` resets to 0 (ungated); the driver's init enables gating.
 - Time stamping: the TX phase record is presented 42 core cycles after the PMA read of the
-  marked block, from an estimated worst return latency of about 30; nothing checks that a
-  record never arrives later. A synchronizer flop that resolves late adds one core cycle to
+  marked block; the bound checker `vg_pcs_tx_tsdly_sva` (every top-level build) asserts that
+  every record returns within its slot and is presented on time, and the worst return
+  measured with back-to-back timestamped 64-octet frames was 8 core cycles at 25G and 12 at
+  10G (`make test-ptp_ts_ret_*`), against the page's estimate of about 30. A synchronizer flop that resolves late adds one core cycle to
   that frame's timestamp (by reasoning, not simulated). `ptp_onestep_25g` seed 2 reaches
   0.984 cycles. The one-step residence is egress minus the ingress time that the host puts in
   the PTP reserved field, modulo one second: a residence of a second or more is not detected
@@ -349,9 +361,24 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   `MM_LINK_ABORT` 0 outside the link tests, which compare it with the frames ended. The mCRC
   rule (CRC XOR
   0x0000FFFF) is from the Clause 99 text as recalled, not checked against the standard here.
-  An unknown SMD between two fragments discards only that mPacket, not the open reassembly.
+  An unknown SMD between two fragments discards only that mPacket, not the open reassembly
+  (RX MAC page; `preempt_rx_link_25g` and `sensor_preempt_rx_link_10g` check it, with loss of
+  block lock and hi_ber inside continuation fragments, and pass on seeds 1 and 2). Whether
+  Clause 99 wants the open reassembly discarded there was not checked against the standard.
+- RX classifier command FIFOs: `vg_rxcls_cmd_sva` (bound to every write context) asserts the
+  page's bound and that no push finds a full FIFO; `preempt_rx_cmd_25g` and
+  `sensor_preempt_rx_cmd_10g` (minimum frames and fragments of both contexts, discards, runts,
+  host RX stalled with tail drops) pass, but never put more than one command in the two FIFOs
+  together: the fill levels 2 and 3 of the page's argument are reached by no test (a good
+  express EOF followed at once by a discard marker, the case that would give 2, was not
+  aimed). A frame dropped anyway (runt, bad FCS, discarded reassembly) that meets a full
+  class is counted as a tail drop, as the page's order of records says.
 - Statistics: back-to-back TX PFC frames with every class enabled plus software reads of the
-  same pipe every 12 cycles would exceed one update per cycle in TX pipe B (by reasoning).
+  same pipe every 12 cycles exceed one update per cycle in TX pipe B (1.036), and
+  back-to-back received PFC frames with every class enabled and `FWD_CTL` set exceed it in RX
+  pipe B with no software access (1.048): statistics page, "Worst legal event rate per pipe"
+  (by reasoning; no top-level test at that rate was written, and an RTL change to meet it
+  belongs to the unit's designer).
   The unit clears its counter RAMs after every datapath reset (init bits and the init sweep,
   `STATS_STATUS.INIT_DONE`); `stats_reset_25g` and `sensor_stats_reset_10g` send events from
   the first cycles after the register reset and after a soft reset (no RX event falls inside
