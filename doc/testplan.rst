@@ -817,8 +817,10 @@ Checkers common to these tests:
        (the RX classifier page: one record per dropped frame, tail drop before discard and
        bad); ``MM_ASM_OK`` and ``MM_ASM_ERR`` exactly; at least one tail drop; the checker must
        have seen command pushes. A last phase (host running) loses block lock inside an
-       express frame eight times while a reassembly is open, so that the express frame's end
-       and the reassembly's discard marker come in consecutive words of the RX MAC stream.
+       express frame eight times while a reassembly is open, then twelve times aimed at the
+       blocks just after a good 64-octet express frame's /T/, so that the express frame's end
+       (EOF, two grants) and the reassembly's discard marker come in consecutive words of the
+       RX MAC stream; an aimed frame is expected and allowed among the frames not delivered.
      - none
      - ``rxc_cmd_sum_max``, ``rxc_cmd_level_max_exp``, ``rxc_cmd_level_max_pre`` (commands;
        the page's bound: 3 on the gateway, 2 on the sensor port)
@@ -1274,7 +1276,9 @@ timestamps:
        taken at most ``VG_TSU_TX_REC_CYC`` + 1 = 41 core edges after the first core edge that
        follows its pop (its slot), paired with a pop of its count, and presented on
        ``ts_valid`` exactly 42 cycles after that edge, in order; the test fails unless the
-       checker took and presented a record for every frame.
+       checker took and presented a record for every frame. Not run on the sensor port
+       (whose ``sensor_ptp_ts_10g`` compiles the checker and passes with it); a synchronizer
+       flop resolving late (silicon only) is not simulated.
      - none
      - ``ptx_ts_return_max_cycles`` (the slot: 41), ``ptx_ts_return_min_cycles``,
        ``ptx_ts_depth_max`` (blocks), ``ts_tx_err_max_cycles`` (target at most 1 core cycle)

@@ -18,13 +18,17 @@
 // not delivered, and in all at most those plus the frames sent to be dropped anyway (the page:
 // one record per dropped frame, tail drop before discard and bad); MM_ASM_OK and MM_ASM_ERR
 // exactly; the checker must have seen command pushes. A last phase loses block lock inside an
-// express frame while a reassembly is open (eight times, host running): the express frame's
-// end and the reassembly's discard marker come in consecutive words. METRIC rxc_cmd_sum_max (highest count of commands in both FIFOs),
-// rxc_cmd_level_max_exp and rxc_cmd_level_max_pre.
+// express frame while a reassembly is open (eight times, host running), then twelve times
+// aimed at the blocks just after a good 64-octet express frame's /T/, so that the express
+// frame's end and the reassembly's discard marker come in consecutive words (an aimed frame
+// may or may not be hit: per class the aimed frames are allowed among those not delivered).
+// METRIC rxc_cmd_sum_max (highest count of commands in both FIFOs), rxc_cmd_level_max_exp and
+// rxc_cmd_level_max_pre.
 class vg_pre_test_rx_cmd extends vg_pre_test_rx;
   int chunks = 16;
   int chunk_len = 60;
   int n_dropped = 0;  // frames sent that are dropped whatever the buffer (runt, bad, discard)
+  int n_maybe[8] = '{default: 0};  // aimed express frames per class, delivered or not
 
   function new(vg_env env, string name, bit s25g);
     super.new(env, name, s25g);
@@ -136,6 +140,26 @@ class vg_pre_test_rx_cmd extends vg_pre_test_rx;
       for (int i = 0; i < 4; i++) one_item(k + i);
       wait_partner_idle();
     end
+    // The same with a good 64-octet express frame and the invalid headers aimed at the blocks
+    // just after its /T/ (8 to 13 blocks after its start, two rounds): the express EOF and
+    // the discard marker in consecutive words. Whether the frame is hit depends on the aim,
+    // so it is expected and may be missing (n_maybe).
+    for (int k = 0; k < 12; k++) begin
+      vg_frame p = full(1 + k % 3, 400);
+      vg_frame e = full(exp_cls(), 64);
+      int      n0[8] = n_exp;
+      send(frag(p, 0, 60 + 8 * (k % 4), SMD_S[k%4], 1'b0, 0, 1'b0));
+      send(e);
+      deliver(e, 1'b0);
+      foreach (n0[c]) if (n_exp[c] != n0[c]) n_maybe[c]++;
+      wait_into_frame(1, 8 + k % 6);
+      env.serdes.lp.force_bad_sh = 40;
+      asm_err++;
+      n_dropped++;
+      wait_partner_idle();
+      wait_link(300);
+      wait_partner_idle();
+    end
     env.g_core.wait_cycles(20000);
     stat_expect(STAT_MM_ASM_OK, asm_ok, "MM_ASM_OK");
     stat_expect(STAT_MM_ASM_ERR, asm_err, "MM_ASM_ERR");
@@ -151,8 +175,9 @@ class vg_pre_test_rx_cmd extends vg_pre_test_rx;
       stat_read(stat_cls(STAT_RX_TAIL_DROPS0, c), v);
       $display("INFO  class %0d: %0d frames expected, %0d delivered, %0d not, RX_TAIL_DROPS %0d",
                c, n_exp[c], env.sb_rx.per_class_matched[c], m, v);
-      if (v < m)
-        fail($sformatf("class %0d: %0d frames not delivered, RX_TAIL_DROPS %0d", c, m, v));
+      if (v + n_maybe[c] < m)
+        fail($sformatf("class %0d: %0d frames not delivered, RX_TAIL_DROPS %0d, %0d aimed",
+                       c, m, v, n_maybe[c]));
       missing += m;
       tails += int'(v);
     end

@@ -370,8 +370,9 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   `sensor_preempt_rx_cmd_10g` (minimum frames and fragments of both contexts, discards, runts,
   host RX stalled with tail drops) pass, but never put more than one command in the two FIFOs
   together: the fill levels 2 and 3 of the page's argument are reached by no test (a good
-  express EOF followed at once by a discard marker, the case that would give 2, was not
-  aimed). A frame dropped anyway (runt, bad FCS, discarded reassembly) that meets a full
+  express EOF followed at once by a discard marker, aimed twelve times per run by a lock loss
+  just after the express frame's /T/, did not raise it either; whether the aim met the word
+  after the EOF was not probed). A frame dropped anyway (runt, bad FCS, discarded reassembly) that meets a full
   class is counted as a tail drop, as the page's order of records says.
 - Statistics: back-to-back TX PFC frames with every class enabled plus software reads of the
   same pipe every 12 cycles exceed one update per cycle in TX pipe B (1.036), and
