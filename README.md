@@ -163,7 +163,7 @@ from `make synth` runs of commit a9067b5.
 | Cut-through express latency, first beat to first 66-bit block at the PMA interface, at the reset settings (`TXQ_CT_THRESH` = one buffer line) | max 28.96 / 29.17 / 29.23, min 27.39, avg 28.20 to 28.47 core cycles (3 seeds) | at most 32 core cycles | `make test-tx_ct_latency` |
 | Express start while a 1518-octet preemptable frame is on the line, every word offset of the preemptable frame (store-and-forward express, `ADD_FRAG_SIZE` 0) | `preempt_express_latency_cycles` min 27.3, avg 30.6, max 38.8 core cycles; `preempt_offsets_reached` 191/191 (seed 1) | within 40 core cycles | `make test-preempt_latency_25g` |
 | TX two-step timestamps against the SerDes model, all 32 gearbox phases, 100 ppm | 25G 0.683, 10G 0.685, sensor port 10G 0.686 core cycles worst; completions 0.676 / 0.611 | within one core cycle | `make test-ptp_ts_25g`, `make test-ptp_ts_10g`, `make test-sensor_ptp_ts_10g`, `make test-ptp_cpl_25g` |
-| TX phase-record return with back-to-back 64-octet frames, all two-step, every TX gearbox phase (runs of this branch, not of `.ci/run`) | worst return 8 core cycles at 25G, 12 at 10G (PMA -100 and +100 ppm; slot 41); PCS TX FIFO write-side level of a marked block at most 10 / 9 blocks (25G, -100 / +100 ppm), 11 (10G); closest marked pops 9 core cycles at 25G; timestamps 0.691 / 0.684 (25G), 0.686 / 0.689 (10G) core cycles worst; every record presented 42 cycles after its pop | return within the slot; timestamps within one core cycle | `make test-ptp_ts_ret_25g`, `make test-ptp_ts_ret_pma_fast_25g`, `make test-ptp_ts_ret_10g`, `make test-ptp_ts_ret_pma_fast_10g` |
+| TX phase-record return with back-to-back 64-octet frames, all two-step, every TX gearbox phase (runs of this branch, not of `.ci/run`) | worst return 8 core cycles at 25G, 12 at 10G (PMA -100 and +100 ppm; slot 41); PCS TX FIFO write-side level of a marked block at most 10 / 9 blocks (25G, -100 / +100 ppm), 11 (10G); closest marked pops 9 core cycles at 25G, 24 at 10G (back to back); timestamps 0.691 / 0.684 (25G), 0.686 / 0.689 (10G) core cycles worst; every record presented 42 cycles after its pop | return within the slot; timestamps within one core cycle | `make test-ptp_ts_ret_25g`, `make test-ptp_ts_ret_pma_fast_25g`, `make test-ptp_ts_ret_10g`, `make test-ptp_ts_ret_pma_fast_10g` |
 | RX timestamps against the SerDes model, all 66 bit offsets and 64 RX word phases, 100 ppm | 25G 0.660, 10G 0.685, sensor port 10G 0.665 core cycles worst | within one core cycle | the same |
 | One-step updates (residence modulo one second from the reserved-field ingress time, Sync origin), the same frame's completion and zlib FCS | 25G 0.849 / 0.761 (seeds 1, 2), 10G 0.843 core cycles worst; 142 / 134 / 140 updated frames each equal to the model's frame for its completion (29 / 27 / 30 origin Syncs, 39 / 44 / 72 with egress below ingress across a seconds boundary) | within one core cycle | `make test-ptp_onestep_25g`, `make test-ptp_onestep_10g` |
 | Express start behind a 1518-octet preemptable frame in the other modes, every word offset (seed 1 each) | cut-through express, from the first beat: min 27.44, avg 30.73, max 38.13 core cycles (offset 153, where the frame is left uncut); `ADD_FRAG_SIZE` 1 / 2 / 3 (store-and-forward): max 39.09 / 47.33 / 55.09, every step at least 1.18 cycles inside the bound of its offset | 40 core cycles (cut-through); 40 plus the words of the longer minimum fragment not yet sent (`ADD_FRAG_SIZE` 1 to 3) | `make test-preempt_latency_ct_25g`, `make test-preempt_latency_afs1_25g` .. `afs3_25g` |
