@@ -11,7 +11,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_txq_host),
     .run    (pwr_run_txq_host),
     .idle   (txq_host_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_host_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("TXQ_CORE")
@@ -21,7 +22,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_txq_core),
     .run    (pwr_run_txq_core),
     .idle   (txq_core_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("TSEL")
@@ -31,7 +33,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_tsel),
     .run    (pwr_run_tsel),
     .idle   (tsel_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("TXMM")
@@ -41,7 +44,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_txmm),
     .run    (pwr_run_txmm),
     .idle   (txmm_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("TXFR")
@@ -51,7 +55,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_txfr),
     .run    (pwr_run_txfr),
     .idle   (txfr_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("RXMAC")
@@ -61,7 +66,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_rxmac),
     .run    (pwr_run_rxmac),
     .idle   (rxmac_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("RXCLS_CORE")
@@ -71,7 +77,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_rxcls_core),
     .run    (pwr_run_rxcls_core),
     .idle   (rxcls_core_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("RXCLS_HOST")
@@ -81,7 +88,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_rxcls_host),
     .run    (pwr_run_rxcls_host),
     .idle   (rxcls_host_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_host_n)
 );
 bind vg_tsn_mac vg_pwr_gate_sva #(
     .GATE("STATS")
@@ -91,7 +99,8 @@ bind vg_tsn_mac vg_pwr_gate_sva #(
     .gclk   (clk_stats),
     .run    (pwr_run_stats),
     .idle   (stats_idle),
-    .test_en(dft_cg_test_en)
+    .test_en(dft_cg_test_en),
+    .dp_rst_n(dp_rst_core_n)
 );
 bind vg_tsn_mac vg_pwr_q_sva u_pwr_q_sva (
     .clk   (clk_host),
@@ -135,7 +144,9 @@ bind vg_tsn_mac vg_pwr_xfer_sva u_pwr_xfer_sva (
 // pcs_tx (never gated); TX timestamp pulses TXFR -> tsu (never gated); RX line section rxra
 // (never gated) -> RXMAC; RX timestamp take RXMAC -> tsu; frame words RXMAC -> RXCLS_CORE;
 // statistics events TXQ_CORE, TXMM, TXFR, RXMAC, RXCLS_CORE -> STATS; interrupt events TXQ_CORE,
-// TXMM, RXCLS_CORE, STATS -> pwr (never gated).
+// TXMM, RXCLS_CORE, STATS -> pwr (never gated); cross-domain follow terms TXQ_HOST -> TXQ_CORE,
+// RXCLS_HOST busy -> RXCLS_CORE, RXCLS_CORE busy -> RXCLS_HOST (on clk_host); the tsu record
+// into the statistics unit's tsu input register (tsu never gated) -> STATS.
 bind vg_tsn_mac vg_pwr_hs_sva u_pwr_hs_sva (
     .clk            (clk_core),
     .rst_n          (reg_rst_core_n),
@@ -188,5 +199,11 @@ bind vg_tsn_mac vg_pwr_hs_sva u_pwr_hs_sva (
     .txq_irq_ev     (txq_irq_ev),
     .txmm_irq_ev    (txmm_irq_ev),
     .rxc_irq_ev     (rxc_irq_ev),
-    .stats_irq_ev   (stats_irq_ev)
+    .stats_irq_ev   (stats_irq_ev),
+    .clk_host       (clk_host),
+    .rst_host_n     (reg_rst_host_n),
+    .rxcls_core_idle(rxcls_core_idle),
+    .rxcls_host_idle(rxcls_host_idle),
+    .tsu_st_valid   (tsu_st_valid),
+    .stats_tsu_ev_pending(stats_ev_pending)
 );
