@@ -29,7 +29,10 @@
 /* verilator lint_off SYNCASYNCNET */
 module vg_tsel_grant_fv #(
   parameter int NUM_CLASSES = 8,
-  parameter int LEMMAS      = 1
+  parameter int LEMMAS      = 1,
+  // 1: leave out the assertions on internal signals (encoder outputs, eligible sets, xhold),
+  // so that a planted fault must break a property of the ports (run_formal_mutants.py)
+  parameter int PORT_ONLY   = 0
 ) (
   input logic                      clk,
   input logic                      rst_n,
@@ -289,7 +292,7 @@ module vg_tsel_grant_fv #(
   wire live = rst_n && rst_seen_q;
 
   always @(posedge clk) begin
-    if (!init_q && rst_n) begin
+    if (PORT_ONLY == 0 && !init_q && rst_n) begin
       // a_exp_onehot, a_pre_onehot (vg_tsel_grant_sva): each encoder's output is the one-hot
       // vector of the highest class of its eligible set, zero when the set is empty
       a_exp_onehot : assert (dut_onehot_exp == top_exp);
@@ -300,6 +303,8 @@ module vg_tsel_grant_fv #(
       // a_xhold (vg_tsel_sva): the classes held from a context are those with a frame granted
       // to the other one and not finished
       a_xhold : assert (dut_xhold_exp == pres_pre && dut_xhold_pre == pres_exp);
+    end
+    if (!init_q && rst_n) begin
       // a_grants_onehot (vg_tsel_grant_sva): the grants of one cycle are of two classes
       a_grants_onehot : assert (!(exp_grant && pre_grant && exp_class == pre_class));
     end

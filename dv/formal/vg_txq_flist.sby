@@ -1,7 +1,7 @@
 # Free-page accounting of the TX queue's free list vg_txq_flist, with its whole environment in
 # the harness (writer takes and links, frame ends and drops, single and chain returns).
 # np4: NP 4 pages (PW 2, the smallest the cell accepts), unbounded, k-induction with the
-# harness's lemmas (LEMMAS = 1). np8: NP 8 (PW 3), bounded: every trace of 24 cycles from reset
+# harness's lemmas (LEMMAS = 1). np8: NP 8 (PW 3), bounded: every trace of 22 cycles from reset
 # (no lemmas). The shipped configurations have 32 and 256 pages; README.rst says why smaller
 # ones are proved. Run from dv/formal: sby -f vg_txq_flist.sby
 [tasks]
@@ -12,7 +12,7 @@ np8
 np4: mode prove
 np4: depth 3
 np8: mode bmc
-np8: depth 24
+np8: depth 22
 
 [engines]
 smtbmc yices

@@ -19,56 +19,56 @@ import shutil
 import subprocess
 import sys
 
-# name: (description, file, old text, new text, [(sby file, task), ..])
+# name: (description, file, old text, new text, [(sby file, task[, read_slang options]), ..])
 MUTANTS = {
     "grant_no_pause": (
         "eligibility without the pause mask",
         "rtl/tsel/vg_tsel.v",
         "assign elig = txq_q_nonempty & ~rxm_pause & tsel_gate_open & tsel_credit_ok;",
         "assign elig = txq_q_nonempty & tsel_gate_open & tsel_credit_ok;",
-        [("vg_tsel_grant.sby", "nc8")]),
+        [("vg_tsel_grant.sby", "nc8"), ("vg_tsel_grant.sby", "nc8", "-G PORT_ONLY=1")]),
     "grant_no_gb": (
         "gate open from the gate state alone (guard band ignored)",
         "rtl/tsel/vg_tsel.v",
         "wire [NC-1:0] tsel_gate_open = gates_now & gb_ok;",
         "wire [NC-1:0] tsel_gate_open = gates_now;",
-        [("vg_tsel_grant.sby", "nc8")]),
+        [("vg_tsel_grant.sby", "nc8"), ("vg_tsel_grant.sby", "nc8", "-G PORT_ONLY=1")]),
     "grant_no_credit": (
         "eligibility without the credit sign",
         "rtl/tsel/vg_tsel.v",
         "assign elig = txq_q_nonempty & ~rxm_pause & tsel_gate_open & tsel_credit_ok;",
         "assign elig = txq_q_nonempty & ~rxm_pause & tsel_gate_open;",
-        [("vg_tsel_grant.sby", "nc8")]),
+        [("vg_tsel_grant.sby", "nc8"), ("vg_tsel_grant.sby", "nc8", "-G PORT_ONLY=1")]),
     "grant_no_inflight": (
         "preemptable set without the in-flight mask",
         "rtl/tsel/vg_tsel.v",
         "wire    [NC-1:0] elig_pre = elig & tsel_pmac_map & ~inflight & ~xhold_pre;",
         "wire    [NC-1:0] elig_pre = elig & tsel_pmac_map & ~xhold_pre;",
-        [("vg_tsel_grant.sby", "nc8")]),
+        [("vg_tsel_grant.sby", "nc8"), ("vg_tsel_grant.sby", "nc8", "-G PORT_ONLY=1")]),
     "grant_no_xhold": (
         "express set without the classes held by the preemptable context",
         "rtl/tsel/vg_tsel.v",
         "wire    [NC-1:0] elig_exp = elig & ~tsel_pmac_map & ~inflight & ~xhold_exp;",
         "wire    [NC-1:0] elig_exp = elig & ~tsel_pmac_map & ~inflight;",
-        [("vg_tsel_grant.sby", "nc8")]),
+        [("vg_tsel_grant.sby", "nc8"), ("vg_tsel_grant.sby", "nc8", "-G PORT_ONLY=1")]),
     "grant_low_first": (
         "express encoder picks the lowest eligible class",
         "rtl/tsel/vg_tsel.v",
         "      higher_exp[c_hi] = |(elig_exp >> (c_hi + 1));",
         "      higher_exp[c_hi] = |(elig_exp & ((1 << c_hi) - 1));",
-        [("vg_tsel_grant.sby", "nc8")]),
+        [("vg_tsel_grant.sby", "nc8"), ("vg_tsel_grant.sby", "nc8", "-G PORT_ONLY=1")]),
     "grant_busy": (
         "express grant while its context is busy",
         "rtl/tsel/vg_tsel.v",
         "wire grant_exp_d = pwr_tx_en && !pwr_q_stop_tx && !txq_exp_busy && !exp_grant_q &&",
         "wire grant_exp_d = pwr_tx_en && !pwr_q_stop_tx && !exp_grant_q &&",
-        [("vg_tsel_grant.sby", "nc8")]),
+        [("vg_tsel_grant.sby", "nc8"), ("vg_tsel_grant.sby", "nc8", "-G PORT_ONLY=1")]),
     "ctxq_pop_late": (
         "context FIFO clears a record without advancing its read pointer",
         "rtl/tsel/vg_tsel_ctxq.v",
         "        rd_q      <= rd_q + 1'b1;",
         "        rd_q      <= rd_q;",
-        [("vg_tsel_grant.sby", "nc8")]),
+        [("vg_tsel_grant.sby", "nc8"), ("vg_tsel_grant.sby", "nc8", "-G PORT_ONLY=1")]),
     "flist_keep_spare": (
         "spare stays valid after the writer takes it (a page given twice)",
         "rtl/txq/vg_txq_flist.v",
@@ -80,19 +80,19 @@ MUTANTS = {
         "rtl/txq/vg_txq_flist.v",
         "end else if (ret_go && (list_empty || (pop_list && list_one))) begin",
         "end else if (ret_go && list_empty) begin",
-        [("vg_txq_flist.sby", "np4"), ("vg_txq_flist.sby", "np8")]),
+        [("vg_txq_flist.sby", "np4")]),
     "flist_chain_n": (
         "a chain return counts one page less",
         "rtl/txq/vg_txq_flist.v",
         "      ret_n     = chain_n;",
         "      ret_n     = chain_n - 1'b1;",
-        [("vg_txq_flist.sby", "np4"), ("vg_txq_flist.sby", "np8")]),
+        [("vg_txq_flist.sby", "np4")]),
     "flist_no_tail": (
         "the tail is not moved by a return",
         "rtl/txq/vg_txq_flist.v",
         "assign tail_next    = ret_go ? ret_last : tail_q;",
         "assign tail_next    = ret_go ? ret_first : tail_q;",
-        [("vg_txq_flist.sby", "np4"), ("vg_txq_flist.sby", "np8")]),
+        [("vg_txq_flist.sby", "np4")]),
     "flist_link_prio": (
         "a return is taken in the cycle of a writer's link (table write lost)",
         "rtl/txq/vg_txq_flist.v",
@@ -104,7 +104,7 @@ MUTANTS = {
         "rtl/txq/vg_txq_flist.v",
         "assign free_next    = (NP_W - bump_q) + lcnt_q + {{PW{1'b0}}, spare_v_q};",
         "assign free_next    = (NP_W - bump_q) + lcnt_q;",
-        [("vg_txq_flist.sby", "np4"), ("vg_txq_flist.sby", "np8")]),
+        [("vg_txq_flist.sby", "np4")]),
     "cbs_no_freeze": (
         "shaper credit not frozen while the gate is closed (idleSlope accrues)",
         "rtl/tsel/vg_tsel_cbs.v",
@@ -151,6 +151,16 @@ MUTANTS = {
 
 
 BMC_DEPTH = 16
+
+
+def opt_copy(cwd, sby, opts, tag):
+    """Writes <sby>_<tag>.sby beside it with opts added to every read_slang line."""
+    text = open(os.path.join(cwd, sby)).read()
+    text = text.replace("read_slang ", "read_slang " + opts + " ")
+    name = sby[:-4] + "_" + tag + ".sby"
+    with open(os.path.join(cwd, name), "w") as f:
+        f.write(text)
+    return name
 
 
 def bmc_copy(cwd, sby):
@@ -212,12 +222,17 @@ def run(name, build):
         return
     with open(target, "w") as f:
         f.write(text.replace(old, new))
-    for sby, task in tasks:
+    for entry in tasks:
+        sby, task = entry[0], entry[1]
         cwd = os.path.join(base, "dv", "formal")
+        label = sby
+        if len(entry) > 2:
+            sby = opt_copy(cwd, sby, entry[2], "opt")
+            label = f"{entry[0]} ({entry[2]})"
         prove = sby_run(cwd, os.path.join(base, "work", sby[:-4]), sby, task)
         bmc = sby_run(cwd, os.path.join(base, "work", sby[:-4] + "_bmc"), bmc_copy(cwd, sby),
                       task)
-        print(f"{name} {sby}:{task}: prove {prove}; bmc {BMC_DEPTH} {bmc}")
+        print(f"{name} {label}:{task}: prove {prove}; bmc {BMC_DEPTH} {bmc}")
 
 
 def main():

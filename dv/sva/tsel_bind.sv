@@ -63,6 +63,7 @@ bind vg_tsel_cbs vg_tsel_cbs_sva #(
   .word_exp_class(word_exp_class),
   .word_pre      (word_pre),
   .word_pre_class(word_pre_class),
+  .word_eop      ((word_exp || word_pre) && mm_eop),
   .waiting       (waiting),
   .gate_state    (gate_state),
   .credit_ok     (credit_ok),

@@ -16,7 +16,12 @@
 // - each grant is the page's decision, recomputed from the ports of the decision cycle: a grant
 //   exactly when pwr_tx_en is high, pwr_q_stop_tx low, the context is neither busy nor granted
 //   and its eligible set (not paused, gate open, credit, the map's MAC, not in flight) is not
-//   empty, and then of the highest class of that set.
+//   empty, and then of the highest class of that set;
+// - a_exp_allowed / a_pre_allowed: a grant's class was, in the decision cycle, non-empty, not
+//   paused, gate open, credit ok and of the context's MAC, and the decision cycle had
+//   pwr_tx_en high, pwr_q_stop_tx low, the context not busy and not just granted (twins of
+//   dv/formal/vg_tsel_grant_fv.sv, as are the elig, xhold, decision, priority, mask and order
+//   checks).
 // Event counts (printed with +TSEL_SVA_STATS; with +TSEL_SVA_REQUIRE a count of zero among
 // the last five is an error at the end of the run): map changes, map changes of a class in
 // flight, map changes into the grant cycle of a class, of its queue's last frame, cycles in
@@ -158,7 +163,15 @@ module vg_tsel_sva #(
   logic [NUM_CLASSES-1:0] exp_dec_qq;
   logic [NUM_CLASSES-1:0] pre_dec_qq;
   logic [NUM_CLASSES-1:0] map_q;
+  logic [NUM_CLASSES-1:0] allow_exp_q;
+  logic [NUM_CLASSES-1:0] allow_pre_q;
+  logic                   block_exp_q;
+  logic                   block_pre_q;
   always_ff @(posedge clk) begin
+    allow_exp_q <= ref_elig & ~pmac_map;
+    allow_pre_q <= ref_elig & pmac_map;
+    block_exp_q <= !tx_en || q_stop || exp_busy || exp_grant;
+    block_pre_q <= !tx_en || q_stop || pre_busy || pre_grant;
     rst_seen_q <= rst_n;
     exp_take_q <= ref_exp_take;
     pre_take_q <= ref_pre_take;
@@ -326,6 +339,20 @@ module vg_tsel_sva #(
         pre_top_q
     );
 
+  a_exp_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) exp_grant && rst_seen_q |->
+    allow_exp_q[exp_ci] && !block_exp_q)
+  else
+    $error("vg_tsel_sva: express grant of class %0d not allowed in the decision cycle (%b, %0d)",
+           exp_class, allow_exp_q, block_exp_q);
+
+  a_pre_allowed :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_grant && rst_seen_q |->
+    allow_pre_q[pre_ci] && !block_pre_q)
+  else
+    $error("vg_tsel_sva: preemptable grant of class %0d not allowed in the decision %s (%b, %0d)",
+           pre_class, "cycle", allow_pre_q, block_pre_q);
+
   // ---- event counts (simulation statistics, not design state: initial values, no reset)
   /* verilator lint_off PROCASSINIT */
   longint                   n_map_change = 0;
@@ -335,6 +362,8 @@ module vg_tsel_sva #(
   longint                   n_mask_hold = 0;
   longint                   n_handover = 0;
   longint                   n_handover_first = 0;
+  longint                   n_grant_exp = 0;
+  longint                   n_grant_pre = 0;
   logic   [NUM_CLASSES-1:0] last_pre = '0;  // last grant of the class went to the pre context
   logic   [NUM_CLASSES-1:0] granted = '0;  // the class has had a grant
   logic                     last_cand = 1'b0;  // map change into the grant cycle, class below
@@ -348,6 +377,8 @@ module vg_tsel_sva #(
   always @(posedge clk) begin
     if (rst_n && rst_seen_q) begin
       if (map_flip != '0) n_map_change++;
+      if (exp_grant) n_grant_exp++;
+      if (pre_grant) n_grant_pre++;
       if ((map_flip & ref_fly) != '0) n_map_change_fly++;
       if (exp_grant_flip || pre_grant_flip) n_map_change_grant++;
       if (last_cand && !nonempty[last_cand_class]) n_map_change_last++;
@@ -383,6 +414,8 @@ module vg_tsel_sva #(
 
   final begin
     if ($test$plusargs("TSEL_SVA_STATS")) begin
+      $display("INFO  vg_tsel_sva %m: %0d express and %0d preemptable grants checked",
+               n_grant_exp, n_grant_pre);
       $display("INFO  vg_tsel_sva %m: %0d map changes, %0d of a class in flight", n_map_change,
                n_map_change_fly);
       $display("INFO  vg_tsel_sva %m: %0d map changes into a grant cycle of the class, %0d %s",
