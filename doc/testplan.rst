@@ -2739,8 +2739,11 @@ These features of the specification have no test:
   lock and reset modes on the gateway at 10G (run on the sensor port only) are not tested.
 * Mutants: no mutant table and no mutant runs.
 * Formal: ``make formal`` (run by ``.ci/run``) proves the synchronous FIFO, the asynchronous
-  FIFO with both clocks free, the skid buffer, one clock-gate enable register and the quiesce
-  sequencer (``dv/formal/README.rst``); no arbiter, credit counter or page accounting has a
-  proof yet.
+  FIFO with both clocks free, the skid buffer, one clock-gate enable register, the quiesce
+  sequencer, the selector's grant decision (``vg_tsel`` with its context FIFOs, 8 classes), the
+  credit-based shapers (1 and 4 shapers) and the TX free list's page accounting (unbounded at 4
+  pages, bounded to 20 cycles at 8; the shipped 32 and 256 pages are not proved); see
+  ``dv/formal/README.rst`` for each proof's assumptions, engine, depth and planted faults. No
+  proof covers the RX classifier's page manager or the gate control list.
 * Coverage in CI: ``make coverage`` (functional cover points above, RTL line and branch
   coverage with the 90 % target) is not part of CI.

@@ -36,7 +36,10 @@
 /* verilator lint_off SYNCASYNCNET */
 module vg_tsel_cbs_fv #(
   parameter int NUM_CLASSES = 8,
-  parameter int NUM_CBS     = 4
+  parameter int NUM_CBS     = 4,
+  // 0: leave out the lemmas (l_*), so that a planted fault must break a property of the rules
+  // (run_formal_mutants.py; the proof needs them)
+  parameter int LEMMAS      = 1
 ) (
   input logic                   clk,
   input logic                   rst_n,
@@ -140,7 +143,7 @@ module vg_tsel_cbs_fv #(
 
   // l_trf: the harness's kind register is the shaper's (lemma of the induction; no twin)
   always @(posedge clk) begin
-    if (!init_q && rst_n) begin
+    if (LEMMAS != 0 && !init_q && rst_n) begin
       l_trf : assert (trf_h == u_dut.trf_q);
     end
   end
@@ -223,8 +226,10 @@ module vg_tsel_cbs_fv #(
         a_range : assert (!en || (cr <= hi && cr >= lo));
         a_disabled : assert (en || cr == 0);
         // l_word, l_pend: the harness's charge events are the shaper's (lemmas; no twin)
-        l_word : assert (word_q == u_dut.g_shaper[s].taken);
-        l_pend : assert (eop_qq == u_dut.g_shaper[s].pend_q);
+        if (LEMMAS != 0) begin
+          l_word : assert (word_q == u_dut.g_shaper[s].taken);
+          l_pend : assert (eop_qq == u_dut.g_shaper[s].pend_q);
+        end
       end
       if (!init_q && live) begin
         a_freeze : assert (!c_frozen || cr == cr_q);

@@ -68,7 +68,8 @@ MUTANTS = {
         "rtl/tsel/vg_tsel_ctxq.v",
         "        rd_q      <= rd_q + 1'b1;",
         "        rd_q      <= rd_q;",
-        [("vg_tsel_grant.sby", "nc8"), ("vg_tsel_grant.sby", "nc8", "-G PORT_ONLY=1")]),
+        [("vg_tsel_grant.sby", "nc8"), ("vg_tsel_grant.sby", "nc8", "-G PORT_ONLY=1"),
+         ("vg_tsel_grant.sby", "nc8", "-G PORT_ONLY=1 -G LEMMAS=0")]),
     "flist_keep_spare": (
         "spare stays valid after the writer takes it (a page given twice)",
         "rtl/txq/vg_txq_flist.v",
@@ -80,19 +81,19 @@ MUTANTS = {
         "rtl/txq/vg_txq_flist.v",
         "end else if (ret_go && (list_empty || (pop_list && list_one))) begin",
         "end else if (ret_go && list_empty) begin",
-        [("vg_txq_flist.sby", "np4")]),
+        [("vg_txq_flist.sby", "np4"), ("vg_txq_flist.sby", "np4", "-G LEMMAS=0")]),
     "flist_chain_n": (
         "a chain return counts one page less",
         "rtl/txq/vg_txq_flist.v",
         "      ret_n     = chain_n;",
         "      ret_n     = chain_n - 1'b1;",
-        [("vg_txq_flist.sby", "np4")]),
+        [("vg_txq_flist.sby", "np4"), ("vg_txq_flist.sby", "np4", "-G LEMMAS=0")]),
     "flist_no_tail": (
         "the tail is not moved by a return",
         "rtl/txq/vg_txq_flist.v",
         "assign tail_next    = ret_go ? ret_last : tail_q;",
         "assign tail_next    = ret_go ? ret_first : tail_q;",
-        [("vg_txq_flist.sby", "np4")]),
+        [("vg_txq_flist.sby", "np4"), ("vg_txq_flist.sby", "np4", "-G LEMMAS=0")]),
     "flist_link_prio": (
         "a return is taken in the cycle of a writer's link (table write lost)",
         "rtl/txq/vg_txq_flist.v",
@@ -104,7 +105,7 @@ MUTANTS = {
         "rtl/txq/vg_txq_flist.v",
         "assign free_next    = (NP_W - bump_q) + lcnt_q + {{PW{1'b0}}, spare_v_q};",
         "assign free_next    = (NP_W - bump_q) + lcnt_q;",
-        [("vg_txq_flist.sby", "np4")]),
+        [("vg_txq_flist.sby", "np4"), ("vg_txq_flist.sby", "np4", "-G LEMMAS=0")]),
     "cbs_no_freeze": (
         "shaper credit not frozen while the gate is closed (idleSlope accrues)",
         "rtl/tsel/vg_tsel_cbs.v",
@@ -140,7 +141,8 @@ MUTANTS = {
         "rtl/tsel/vg_tsel_cbs.v",
         "wire          sop_trf = !mm_fc && (mm_smd != VG_SMD_V) && (mm_smd != VG_SMD_R);",
         "wire          sop_trf = (mm_smd != VG_SMD_V) && (mm_smd != VG_SMD_R);",
-        [("vg_tsel_cbs.sby", "cbs1"), ("vg_tsel_cbs.sby", "cbs4")]),
+        [("vg_tsel_cbs.sby", "cbs1"), ("vg_tsel_cbs.sby", "cbs4"),
+         ("vg_tsel_cbs.sby", "cbs1", "-G LEMMAS=0")]),
     "cbs_ok_inverted_sign": (
         "credit_ok blocks a zero credit as well as a negative one",
         "rtl/tsel/vg_tsel_cbs.v",
