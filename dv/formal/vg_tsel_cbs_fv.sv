@@ -41,28 +41,36 @@ module vg_tsel_cbs_fv #(
   // (run_formal_mutants.py; the proof needs them)
   parameter int LEMMAS      = 1
 ) (
-  input logic                   clk,
-  input logic                   rst_n,
-  input logic [    NUM_CBS-1:0] cbs_en,
-  input logic [  NUM_CBS*3-1:0] cbs_class,
-  input logic [ NUM_CBS*23-1:0] cbs_idle,
-  input logic [ NUM_CBS*23-1:0] cbs_send,
-  input logic [ NUM_CBS*23-1:0] cbs_hi,
-  input logic [ NUM_CBS*23-1:0] cbs_lo,
-  input logic [            7:0] line_ovh,
-  input logic                   mm_valid,
-  input logic                   mm_ready,
-  input logic [            3:0] mm_nbytes,
-  input logic                   mm_sop,
-  input logic                   mm_eop,
-  input logic [            7:0] mm_smd,
-  input logic                   mm_cont,
-  input logic                   mm_final,
-  input logic                   mm_pmac,
-  input logic                   mm_fc,
-  input logic [            2:0] mm_class,
-  input logic [NUM_CLASSES-1:0] waiting_q,
-  input logic [NUM_CLASSES-1:0] gate_state
+  input logic                      clk,
+  input logic                      rst_n,
+  input logic [       NUM_CBS-1:0] cbs_en,
+  input logic [     NUM_CBS*3-1:0] cbs_class,
+  input logic [    NUM_CBS*23-1:0] cbs_idle,
+  input logic [    NUM_CBS*23-1:0] cbs_send,
+  input logic [    NUM_CBS*23-1:0] cbs_hi,
+  input logic [    NUM_CBS*23-1:0] cbs_lo,
+  input logic [               7:0] line_ovh,
+  input logic                      mm_valid,
+  input logic                      mm_ready,
+  input logic [               3:0] mm_nbytes,
+  input logic                      mm_sop,
+  input logic                      mm_eop,
+  input logic [               7:0] mm_smd,
+  input logic                      mm_cont,
+  input logic                      mm_final,
+  input logic                      mm_pmac,
+  input logic                      mm_fc,
+  input logic [               2:0] mm_class,
+  input logic [   NUM_CLASSES-1:0] waiting_q,
+  input logic [   NUM_CLASSES-1:0] gate_state,
+  // reservation inputs (grants, head lengths, classes in the context FIFOs): free
+  input logic                      grant_exp,
+  input logic [               2:0] grant_exp_class,
+  input logic                      grant_pre,
+  input logic [               2:0] grant_pre_class,
+  input logic [NUM_CLASSES*14-1:0] head_len,
+  input logic [              13:0] max_len,
+  input logic [   NUM_CLASSES-1:0] in_ctx
 );
 
   localparam int NC = NUM_CLASSES;
@@ -72,6 +80,7 @@ module vg_tsel_cbs_fv #(
   localparam logic [7:0] SMD_R = 8'h19;
 
   logic [   NC-1:0] credit_ok;
+  logic [   NC-1:0] res_ok;
   logic [NS*32-1:0] credit_rd;
   logic             rest;
 
@@ -79,31 +88,39 @@ module vg_tsel_cbs_fv #(
     .NUM_CLASSES(NC),
     .NUM_CBS    (NS)
   ) u_dut (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .cbs_en    (cbs_en),
-    .cbs_class (cbs_class),
-    .cbs_idle  (cbs_idle),
-    .cbs_send  (cbs_send),
-    .cbs_hi    (cbs_hi),
-    .cbs_lo    (cbs_lo),
-    .line_ovh  (line_ovh),
-    .mm_valid  (mm_valid),
-    .mm_ready  (mm_ready),
-    .mm_nbytes (mm_nbytes),
-    .mm_sop    (mm_sop),
-    .mm_eop    (mm_eop),
-    .mm_smd    (mm_smd),
-    .mm_cont   (mm_cont),
-    .mm_final  (mm_final),
-    .mm_pmac   (mm_pmac),
-    .mm_fc     (mm_fc),
-    .mm_class  (mm_class),
-    .waiting_q (waiting_q),
-    .gate_state(gate_state),
-    .credit_ok (credit_ok),
-    .credit_rd (credit_rd),
-    .rest      (rest)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cbs_en         (cbs_en),
+    .cbs_class      (cbs_class),
+    .cbs_idle       (cbs_idle),
+    .cbs_send       (cbs_send),
+    .cbs_hi         (cbs_hi),
+    .cbs_lo         (cbs_lo),
+    .line_ovh       (line_ovh),
+    .mm_valid       (mm_valid),
+    .mm_ready       (mm_ready),
+    .mm_nbytes      (mm_nbytes),
+    .mm_sop         (mm_sop),
+    .mm_eop         (mm_eop),
+    .mm_smd         (mm_smd),
+    .mm_cont        (mm_cont),
+    .mm_final       (mm_final),
+    .mm_pmac        (mm_pmac),
+    .mm_fc          (mm_fc),
+    .mm_class       (mm_class),
+    .waiting_q      (waiting_q),
+    .gate_state     (gate_state),
+    .grant_exp      (grant_exp),
+    .grant_exp_class(grant_exp_class),
+    .grant_pre      (grant_pre),
+    .grant_pre_class(grant_pre_class),
+    .head_len       (head_len),
+    .max_len        (max_len),
+    .in_ctx         (in_ctx),
+    .credit_ok      (credit_ok),
+    .res_ok         (res_ok),
+    .credit_rd      (credit_rd),
+    .rest           (rest)
   );
 
   // ---- registers constant over the run ----

@@ -141,8 +141,8 @@ module vg_tsel_grant_fv #(
   );
 
   // Outputs of the cut instances, free in every cycle: the operational gate states (gate
-  // control list), the guard-band results and the credit signs (tsel_credit_ok: 0 while an
-  // enabled shaper of the class is negative, proved of vg_tsel_cbs by vg_tsel_cbs.sby).
+  // control list), the guard-band results and the shapers' terms (tsel_credit_ok, the AND of
+  // the credit sign, proved of vg_tsel_cbs by vg_tsel_cbs.sby, and the reservation term).
   wire [NC-1:0] gates_now = u_dut.gates_now;
   wire [NC-1:0] gb_ok = u_dut.gb_ok;
   wire [NC-1:0] credit_ok = u_dut.tsel_credit_ok;
