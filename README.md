@@ -179,7 +179,7 @@ from `make synth` runs of commit a9067b5.
 | Clock gating: every gated clock off after the block goes idle (reset hold 16) | `cg_off_cycles_max` 30 / 29 core cycles (seeds 1, 2); sensor port 10G 29; one short received frame 30 (25G), 29 (10G), 30 (sensor port); receive-only traffic with `MERGE_EN` 34; with preemption, PFC and interrupt causes 34, sensor port 43 (seed 1, this branch) | within 64 core cycles | `make test-pwr_gate_idle_25g`, `make test-sensor_pwr_gate_idle_10g`, `make test-pwr_rev_rx1_25g`, `make test-pwr_rev_rx1_10g`, `make test-sensor_pwr_rev_rx1_10g`, `make test-pwr_rev_merge_rx_25g`, `make test-pwr_mix_25g`, `make test-sensor_pwr_mix_10g` |
 | RX start-of-frame wake: margin from the RX MAC's first gated edge to the frame's first word at its input, arrival swept against the gate's close, clock phase and +-100 ppm | `rx_wake_margin_cycles_min` 9 (25G), 28 (gateway 10G), 14 (sensor port); wake latency max 5.0 core cycles; no word lost | margin of at least 1 cycle, no loss at line rate | `make test-pwr_wake_margin_25g`, `make test-pwr_wake_margin_10g`, `make test-sensor_pwr_wake_margin_10g` |
 | Quiesce accept time, request to accept at the ports, traffic in both directions | `quiesce_accept_cycles_max` 194 / 233 (seeds 1, 2) of a bound of 293 at 25G; 206 (race test); sensor port 10G 514 of 581 | one maximum frame time plus 100 core cycles (293 at 25G, 581 at 10G for 1518 octets) | `make test-pwr_quiesce_25g`, `make test-pwr_quiesce_race_25g`, `make test-sensor_pwr_quiesce_10g` |
-| Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer, selector grant decision, credit-based shapers, TX free-list page accounting) | 20 of 20 SymbiYosys tasks passed (19 unbounded proofs, the 8-page free list bounded to 22 cycles); 557 s wall time at a load average of about 28 | all | `make formal` |
+| Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer, selector grant decision, credit-based shapers, TX free-list page accounting) | 20 of 20 SymbiYosys tasks passed (19 unbounded proofs, the 8-page free list bounded to 22 cycles); 1265 s wall time at a load average of about 28 (557 s in an earlier run) | all | `make formal` |
 | Test runs | 282 passed, 0 failed; 4 runs of the known-issue tests below failed (printed as KNOWN) | all pass | `make test` |
 | `.ci/run` wall time (lint, test, elab and formal side by side; clean clone of 2dc065c, 8 cores, empty HOME; closing line `306 passed, 0 failed`) | 16 min 55 s (117 CPU-minutes) | 10 minutes (aim) | `.ci/run` |
 | Functional cover points; RTL lines; RTL branches (a run of an earlier tree, before preemption, time stamping, scheduling, flow control, statistics and power; not repeated) | 22 of 22 cover-point checks; 94.3 %; 91.1 % | all; 90%; 90% | `make coverage` |
