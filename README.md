@@ -127,7 +127,8 @@ make lint test elab formal
 - `make elab`: Yosys (`read_slang`) elaborates both configurations and fails on any latch,
   combinational loop, undriven or multiply driven net.
 - `make formal`: every SymbiYosys task in `dv/formal` (synchronous FIFO, asynchronous FIFO
-  with both clocks free, skid buffer, one clock-gate enable register, the quiesce sequencer;
+  with both clocks free, skid buffer, one clock-gate enable register, the quiesce sequencer,
+  the selector's grant decision, the credit-based shapers, the TX free list's page accounting;
   `dv/formal/README.rst`), task by task; an undecided proof fails. Closes with `N passed, N
   failed`.
 
@@ -181,7 +182,7 @@ from `make synth` runs of commit a9067b5.
 | RX start-of-frame hold against the wait of each start word from its wake pulse to the RX MAC, rate-adapter FIFO at its highest level (+100/-100 ppm), 0 and -100/+100 ppm (runs of this branch) | wait at most 21 core cycles of a hold of 36 (25G), 53 of 84 (gateway 10G), 28 of 44 (sensor port 10G): `rx_sof_hold_slack_min_cycles` 15, 31, 16 (seed 1) | slack of at least 1 cycle | `make test-pwr_sof_hold_25g`, `make test-pwr_sof_hold_10g`, `make test-sensor_pwr_sof_hold_10g` |
 | RX classifier command FIFOs under minimum frames and fragments of both contexts, discards, runts, host RX stalled with tail drops (runs of this branch) | at most 1 command in each FIFO and 1 in both together (gateway and sensor port, seeds 1, 2); no push into a full FIFO | the page's bound: 3 in both (gateway), 2 (sensor port) | `make test-preempt_rx_cmd_25g`, `make test-sensor_preempt_rx_cmd_10g` |
 | Quiesce accept time, request to accept at the ports, traffic in both directions | `quiesce_accept_cycles_max` 194 / 233 (seeds 1, 2) of a bound of 293 at 25G; 206 (race test); sensor port 10G 514 of 581 | one maximum frame time plus 100 core cycles (293 at 25G, 581 at 10G for 1518 octets) | `make test-pwr_quiesce_25g`, `make test-pwr_quiesce_race_25g`, `make test-sensor_pwr_quiesce_10g` |
-| Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer) | 15 of 15 SymbiYosys tasks proved | all | `make formal` |
+| Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer, selector grant decision, credit-based shapers, TX free-list page accounting) | 20 of 20 SymbiYosys tasks passed (19 unbounded proofs, the 8-page free list bounded to 22 cycles); 1265 s wall time at a load average of about 28 (557 s in an earlier run) | all | `make formal` |
 | Test runs | 282 passed, 0 failed; 4 runs of the known-issue tests below failed (printed as KNOWN) | all pass | `make test` |
 | `.ci/run` wall time (lint, test, elab and formal side by side; clean clone of 2dc065c, 8 cores, empty HOME; closing line `306 passed, 0 failed`) | 16 min 55 s (117 CPU-minutes) | 10 minutes (aim) | `.ci/run` |
 | Functional cover points; RTL lines; RTL branches (a run of an earlier tree, before preemption, time stamping, scheduling, flow control, statistics and power; not repeated) | 22 of 22 cover-point checks; 94.3 %; 91.1 % | all; 90%; 90% | `make coverage` |
