@@ -87,9 +87,16 @@ set_case_analysis 0 [get_ports dft_cg_test_en]
   # output delay O at the driver's port and input delay I at the receiver's, each side is
   # timed to P - O and P - I; the two sides and the wire fit one period P when O + I >= P + w.
   # The budget: O = I = 55% of the period (each unit's side 45%, w = 10% of P for the
-  # top-level wire and skew: 248 ps at the PMA clocks). Minimum delays are 0 (the driver's
-  # shortest path is taken as nothing, so hold is checked against the full clock insertion
-  # delay of the block).
+  # top-level wire and skew: 248 ps at the PMA clocks). Minimum delays are 0. A minimum input
+  # delay is taken at a register clock pin of the block (-reference_pin, the first register
+  # of that clock): the driving register of the other unit is clocked from the same top-level
+  # tree, which balances the blocks' clock pins, so its launch is no earlier than this
+  # block's own clock insertion delay; its clock-to-output delay (about 20 ps at BC) is the
+  # allowance for the skew between the two blocks' trees and between this block's sinks,
+  # which the top-level clock tree must keep below it (integration guide). Measured against
+  # the ideal clock edge instead, every port-to-register path without logic needs the whole
+  # insertion delay (about 110 ps at WC) in hold buffers: the merge unit's clock-tree step
+  # stopped at the resizer's buffer limit. A minimum output delay stays at the ideal edge.
   # A unit port is not tagged with its domain in the RTL, so every non-clock port gets the
   # delay against every clock of its block (-add_delay), its own domain among them, and the
   # delay is 55% of the block's shortest period P_min. Against its own clock a path then gets
@@ -114,7 +121,12 @@ set_case_analysis 0 [get_ports dft_cg_test_en]
   foreach c $vg_clocks {
     if {[llength $vg_ins] > 0} {
       set_input_delay -max $d -clock $c {*}$vg_add $vg_ins
-      set_input_delay -min 0 -clock $c -add_delay $vg_ins
+      set vg_ref [lindex [all_registers -clock $c -clock_pins] 0]
+      if {$vg_ref != ""} {
+        set_input_delay -min 0 -clock $c -add_delay -reference_pin $vg_ref $vg_ins
+      } else {
+        set_input_delay -min 0 -clock $c -add_delay $vg_ins
+      }
     }
     if {[llength $vg_outs] > 0} {
       set_output_delay -max $d -clock $c {*}$vg_add $vg_outs
