@@ -5,7 +5,7 @@ SHELL := /bin/bash
 TESTS :=
 include $(sort $(wildcard dv/tests/*.mk dv/tests/*/*.mk))
 
-.PHONY: all lint test elab print-var list-tests clean formal
+.PHONY: all lint test elab print-var list-tests clean formal mutants
 all: lint test elab
 
 # The value is printed by make itself, not by a shell, so that any text in it is safe. The
@@ -34,6 +34,11 @@ elab:
 # formal: every SymbiYosys proof in dv/formal, task by task; closes with "N passed, N failed".
 formal:
 	@bash dv/scripts/run_formal.sh
+
+# mutants: the mutation campaign of dv/mutants/mutants.tsv (deliberate test bugs, each applied
+# to a copy of the tree under build/mutants); closes with "N passed, N failed".
+mutants:
+	@bash dv/scripts/run_mutants.sh
 
 clean:
 	rm -rf build

@@ -1,0 +1,104 @@
+#!/usr/bin/env bash
+# One mutant of dv/mutants/mutants.tsv (see run_mutants.sh): copy, apply, run, classify. Writes
+# build/mutants/<id>/verdict (one PASS or FAIL line) and the details beside it.
+# Usage: bash dv/scripts/run_mutant_one.sh ID
+set -u
+id="$1"
+root="${root:-$(cd "$(dirname "$0")/../.." && pwd)}"
+cd "$root" || exit 2
+table="${table:-dv/mutants/mutants.tsv}"
+out="${out:-$root/build/mutants}"
+d="$out/$id"
+rm -rf "$d"
+mkdir -p "$d/tree"
+verdict() {
+  echo "$1" > "$d/verdict"
+  exit 0
+}
+row="$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' "$table")"
+[ -n "$row" ] || verdict "FAIL $id: not in $table"
+IFS=$'\t' read -r _ file line _ _ old new test seed _ result <<< "$row"
+[ -n "${result:-}" ] || verdict "FAIL $id: row has fewer than 11 columns"
+# The copy: the files git tracks (or would track) under rtl/, dv/ and the Makefile.
+if git -C "$root" rev-parse --is-inside-work-tree > /dev/null 2>&1; then
+  git -C "$root" ls-files -co --exclude-standard -- Makefile rtl dv \
+    | tar -C "$root" -cf - -T - | tar -C "$d/tree" -xf -
+else
+  tar -C "$root" --exclude=build -cf - Makefile rtl dv | tar -C "$d/tree" -xf -
+fi
+[ -f "$d/tree/$file" ] || verdict "FAIL $id: cannot apply ($file not in the copy)"
+OLD="$old" NEW="$new" python3 - "$d/tree/$file" > "$d/apply.txt" 2>&1 <<'PY'
+import os
+import sys
+p = sys.argv[1]
+old = os.environ["OLD"]
+new = os.environ["NEW"]
+s = open(p).read()
+n = s.count(old)
+if n != 1 or old == new:
+    print(f"old text occurs {n} times")
+    sys.exit(1)
+open(p, "w").write(s.replace(old, new, 1))
+print(f"applied at line {s[:s.index(old)].count(chr(10)) + 1}")
+PY
+[ $? -eq 0 ] || verdict "FAIL $id: cannot apply ($(cat "$d/apply.txt"), drawn line $line of $file)"
+at="$(cat "$d/apply.txt")"
+
+case "$result" in
+  EQUIVALENT*)
+    # The proof: the eqy script named in the test column, run with GOLD (the product's file)
+    # and GATE (the copy's mutated file) substituted.
+    proof="$root/$test"
+    [ -f "$proof" ] || verdict "FAIL $id: proof $test not found"
+    mkdir -p "$d/eqy"
+    sed -e "s#@GOLD@#$root/$file#g" -e "s#@GATE@#$d/tree/$file#g" -e "s#@INC@#$root/rtl/include#g" \
+      "$proof" > "$d/eqy/$id.eqy"
+    command -v eqy > /dev/null || verdict "FAIL $id: eqy not found"
+    (cd "$d/eqy" && timeout 900 eqy -f "$id.eqy" > eqy.log 2>&1)
+    rc=$?
+    if [ $rc -eq 0 ] && grep -q "Successfully proved designs equivalent" "$d/eqy/eqy.log"; then
+      verdict "PASS $id EQUIVALENT: $file ($at), proved by eqy ($test)"
+    fi
+    verdict "FAIL $id: eqy did not prove equivalence (rc $rc, see $d/eqy/eqy.log)"
+    ;;
+  KILLED*|WAIVED*) ;;
+  *) verdict "FAIL $id: unknown result '$result' in the table" ;;
+esac
+
+t0=$SECONDS
+(
+  cd "$d/tree" || exit 2
+  export VG_BUILD_DIR="$d/run"
+  export CCACHE_DIR="$out/ccache"
+  export CCACHE_BASEDIR="$d"
+  export CCACHE_NOHASHDIR=true
+  bash dv/scripts/run_test.sh "$test" "$seed"
+) > "$d/run.txt" 2>&1
+secs=$((SECONDS - t0))
+log="$d/run/$test/run_seed$seed.log"
+if grep -q "build error" "$d/run.txt" || [ ! -f "$log" ]; then
+  verdict "FAIL $id: build error or no log, not a kill (see $d/run.txt)"
+fi
+if grep -q "wall-clock limit" "$d/run.txt"; then
+  verdict "FAIL $id: wall-clock limit of the runner reached, not a kill (see $log)"
+fi
+if grep -q -E "TEST FAILED|Assertion failed" "$log"; then
+  outcome=KILLED
+  why="$(grep -m 1 -E "TEST FAILED|Assertion failed" "$log" | cut -c1-120)"
+elif grep -q "TEST PASSED" "$log" && ! grep -q "%Error" "$log" \
+    && grep -q "^PASS $test seed $seed" "$d/run.txt"; then
+  outcome=SURVIVED
+  why="test passed"
+else
+  verdict "FAIL $id: no test verdict in the log (a crash is not a kill; see $log)"
+fi
+case "$result:$outcome" in
+  KILLED*:KILLED)
+    verdict "PASS $id KILLED by $test seed $seed ($secs s): $why" ;;
+  WAIVED*:SURVIVED)
+    verdict "PASS $id WAIVED (survives $test seed $seed, $secs s): ${result#WAIVED}" ;;
+  WAIVED*:KILLED)
+    verdict "FAIL $id: table says WAIVED but $test seed $seed kills it ($why)" ;;
+  *)
+    verdict "FAIL $id: SURVIVED $test seed $seed ($secs s), table says $result" ;;
+esac
