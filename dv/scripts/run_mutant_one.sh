@@ -15,10 +15,19 @@ verdict() {
   echo "$1" > "$d/verdict"
   exit 0
 }
-row="$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' "$table")"
+# BASE-<test>: the unmutated copy run on the test with the plusargs of the first row that names
+# both, which must pass (a tighter watchdog must not fail the product).
+base=0
+case "$id" in
+  BASE-*)
+    base=1
+    row="$(awk -F'\t' -v t="${id#BASE-}" '!/^#/ && $8 == t && $12 != "-"' "$table" | head -n 1)"
+    ;;
+  *) row="$(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' "$table")" ;;
+esac
 [ -n "$row" ] || verdict "FAIL $id: not in $table"
-IFS=$'\t' read -r _ file line _ _ old new test seed _ result <<< "$row"
-[ -n "${result:-}" ] || verdict "FAIL $id: row has fewer than 11 columns"
+IFS=$'\t' read -r _ file line _ _ old new test seed _ result plus <<< "$row"
+[ -n "${plus:-}" ] || verdict "FAIL $id: row has fewer than 12 columns"
 # The copy: the files git tracks (or would track) under rtl/, dv/ and the Makefile.
 if git -C "$root" rev-parse --is-inside-work-tree > /dev/null 2>&1; then
   git -C "$root" ls-files -co --exclude-standard -- Makefile rtl dv \
@@ -27,6 +36,7 @@ else
   tar -C "$root" --exclude=build -cf - Makefile rtl dv | tar -C "$d/tree" -xf -
 fi
 [ -f "$d/tree/$file" ] || verdict "FAIL $id: cannot apply ($file not in the copy)"
+[ "$base" -eq 1 ] && { old="$new"; result=BASE; }
 OLD="$old" NEW="$new" python3 - "$d/tree/$file" > "$d/apply.txt" 2>&1 <<'PY'
 import os
 import sys
@@ -41,8 +51,17 @@ if n != 1 or old == new:
 open(p, "w").write(s.replace(old, new, 1))
 print(f"applied at line {s[:s.index(old)].count(chr(10)) + 1}")
 PY
-[ $? -eq 0 ] || verdict "FAIL $id: cannot apply ($(cat "$d/apply.txt"), drawn line $line of $file)"
+apply_rc=$?
+[ "$base" -eq 1 ] && apply_rc=0
+[ "$apply_rc" -eq 0 ] || verdict "FAIL $id: cannot apply ($(cat "$d/apply.txt"), drawn line $line of $file)"
 at="$(cat "$d/apply.txt")"
+[ "$base" -eq 1 ] && at="unmutated"
+# Run-time plusargs of the row (a tighter +WATCHDOG, so that a hang ends by the test's cycle
+# watchdog within the runner's wall-clock limit), added to the test in the copy only.
+if [ "$plus" != "-" ]; then
+  echo "${test}_PLUSARGS += $plus" > "$d/tree/dv/tests/zz_mutant_plusargs.mk"
+  at="$at, $plus"
+fi
 
 case "$result" in
   EQUIVALENT*)
@@ -61,7 +80,7 @@ case "$result" in
     fi
     verdict "FAIL $id: eqy did not prove equivalence (rc $rc, see $d/eqy/eqy.log)"
     ;;
-  KILLED*|WAIVED*) ;;
+  KILLED*|WAIVED*|BASE) ;;
   *) verdict "FAIL $id: unknown result '$result' in the table" ;;
 esac
 
@@ -93,8 +112,12 @@ else
   verdict "FAIL $id: no test verdict in the log (a crash is not a kill; see $log)"
 fi
 case "$result:$outcome" in
+  BASE:SURVIVED)
+    verdict "PASS $id: $test seed $seed passes on the product with $plus ($secs s)" ;;
+  BASE:KILLED)
+    verdict "FAIL $id: $test seed $seed fails on the product with $plus ($why)" ;;
   KILLED*:KILLED)
-    verdict "PASS $id KILLED by $test seed $seed ($secs s): $why" ;;
+    verdict "PASS $id KILLED by $test seed $seed ($secs s; $at): $why" ;;
   WAIVED*:SURVIVED)
     verdict "PASS $id WAIVED (survives $test seed $seed, $secs s): ${result#WAIVED}" ;;
   WAIVED*:KILLED)

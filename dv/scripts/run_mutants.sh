@@ -8,6 +8,10 @@
 #     (dv/scripts/run_test.sh of the copy, build folder build/mutants/<id>/run); the outcome is
 #     KILLED when the run's log holds TEST FAILED or a failed assertion (a scoreboard, checker or
 #     cycle watchdog failure), SURVIVED when the test passes;
+#   - a row whose plusargs column is not "-" runs its test with those run-time plusargs (a
+#     tighter +WATCHDOG, so that a hang ends by the test's cycle watchdog inside the runner's
+#     wall-clock limit); each such test also runs on an unmutated copy with them (BASE-<test>),
+#     which must pass;
 #   - result EQUIVALENT: runs the row's eqy proof (its test column names dv/mutants/<id>.eqy)
 #     between the product's file and the copy's mutated file; the outcome is EQUIVALENT only
 #     when eqy proves every partition.
@@ -38,6 +42,13 @@ if [ ${#ids[@]} -eq 0 ]; then
   echo "0 passed, 1 failed"
   exit 1
 fi
+# The tests that a row runs with its own plusargs also run unmutated with them (BASE-<test>):
+# the product must pass them.
+sel="$(printf '%s\n' "${ids[@]}")"
+mapfile -t bases < <(awk -F'\t' -v sel="$sel" 'BEGIN { n = split(sel, a, "\n");
+    for (i = 1; i <= n; i++) want[a[i]] = 1 }
+  !/^#/ && ($1 in want) && $12 != "" && $12 != "-" { print "BASE-" $8 }' "$table" | sort -u)
+ids=("${bases[@]}" "${ids[@]}")
 t_start=$SECONDS
 export root out table
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash "$root/dv/scripts/run_mutant_one.sh" {}

@@ -1,10 +1,11 @@
-// preempt_rx_errors_25g: the receive side of frame preemption (IEEE 802.3 Clause 99), gateway at
-// 25G. The SerDes model is a link partner (vg_lp_encoder) that sends crafted mPackets: each
-// fragment carries the frame's octets and, when not final, the mCRC of the frame octets so far
-// (zlib crc32 XOR 0xFFFF0000 in the zlib form, the Clause 99 rule), the final one the frame's
-// FCS. The host RX scoreboard expects exactly the frames the model delivers: whole frames and
-// correctly reassembled ones (PMAC status), never an octet of a discarded one. Cases, in order,
-// each followed by whole frames that must arrive intact:
+// preempt_rx_errors_25g, sensor_preempt_rx_errors_10g: the receive side of frame preemption (IEEE
+// 802.3 Clause 99), gateway at 25G or sensor port at 10G (PRX_BER_TIMER_10G then shortened to 2000
+// cycles in place of PRX_BER_TIMER_25G). The SerDes model is a link partner (vg_lp_encoder) that
+// sends crafted mPackets: each fragment carries the frame's octets and, when not final, the mCRC of
+// the frame octets so far (zlib crc32 XOR 0xFFFF0000 in the zlib form, the Clause 99 rule), the
+// final one the frame's FCS. The host RX scoreboard expects exactly the frames the model delivers:
+// whole frames and correctly reassembled ones (PMAC status), never an octet of a discarded one.
+// Cases, in order, each followed by whole frames that must arrive intact:
 //  good three-fragment frame with an express frame between its fragments; whole SMD-S frame;
 //  a dropped fragment (frag_count skips one); an SMD-S fragment with a corrupted mCRC (the
 //  mPacket then ends with neither CRC: an FCS error frame, dropped, and its continuation has no
@@ -31,8 +32,9 @@ class vg_pre_test_rx extends vg_pre_test_base;
   localparam byte unsigned SMD_C[4] = '{8'h61, 8'h52, 8'h9e, 8'h2a};
   localparam byte unsigned FCNT[4] = '{8'he6, 8'h4c, 8'h7f, 8'hb3};
 
-  function new(vg_env env);
-    super.new("preempt_rx_errors_25g", env, 1'b1);
+  function new(vg_env env, bit s25g = 1'b1);
+    super.new("preempt_rx_errors_25g", env, s25g);
+    if (!s25g) name = "sensor_preempt_rx_errors_10g";
     watchdog_cycles = 4_000_000;
   endfunction
 
@@ -200,7 +202,8 @@ class vg_pre_test_rx extends vg_pre_test_base;
   task case_hi_ber();
     vg_frame   p = full(2, 700);
     bit [31:0] v;
-    env.reg_write(16'h200c, 32'd5000);  // PRX_BER_TIMER_25G
+    if (s25g) env.reg_write(16'h200c, 32'd5000);  // PRX_BER_TIMER_25G
+    else env.reg_write(16'h2008, 32'd2000);  // PRX_BER_TIMER_10G
     env.g_core.wait_cycles(200);
     send(frag(p, 0, 300, SMD_S[3], 1'b0, 0, 1'b0));
     wait_partner_idle();

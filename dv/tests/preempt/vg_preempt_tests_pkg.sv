@@ -56,6 +56,10 @@ package vg_top_tests_pkg;
         t_rx = new(env);
         return t_rx;
       end
+      "sensor_preempt_rx_errors_10g": begin
+        t_rx = new(env, 1'b0);
+        return t_rx;
+      end
       "preempt_latency_ct_25g": begin
         t_lm = new(env, name, 1'b1, 0);
         return t_lm;

@@ -29,3 +29,12 @@ stats_overrate_ARGS     := --timescale 1ps/1fs -Idv/model -GNUM_CLASSES=8
 stats_overrate_PLUSARGS := +OVERRATE
 stats_overrate_SEEDS    := 1
 stats_overrate_COST     := 1
+# The overrate phase with the sensor port's two classes (NUM_CLASSES of the sensor
+# configuration): lost events reported by OVERFLOW and STATS_OVF_COUNT, and their clearing.
+TESTS += stats_overrate_2cls
+stats_overrate_2cls_TOP      := tb_stats_rmw
+stats_overrate_2cls_FILES    := $(VG_STATS_UNIT_FILES)
+stats_overrate_2cls_ARGS     := --timescale 1ps/1fs -Idv/model -GNUM_CLASSES=2
+stats_overrate_2cls_PLUSARGS := +OVERRATE
+stats_overrate_2cls_SEEDS    := 1
+stats_overrate_2cls_COST     := 1

@@ -597,7 +597,8 @@ module tb_stats_rmw;
 
   // Beyond the page's rates on purpose: every source bursts 8 records in consecutive cycles,
   // three times in a row. Events may be lost; OVERFLOW must then be set, STATS_OVF_COUNT be
-  // non-zero and both clear (W1C, write of the counter); the counters are cleared after.
+  // non-zero and both clear (W1C, write of the counter), the count unchanged by the write of
+  // STATUS; the counters are cleared after.
   task automatic ph_overflow_report();
     bit [31:0] q;
     bit [31:0] n;
@@ -619,7 +620,11 @@ module tb_stats_rmw;
       if (n < ovf_pulses - p0)
         err($sformatf("STATS_OVF_COUNT %0d below the %0d event-lost pulses", n,
                       ovf_pulses - p0));
+      // RC (register map, access types): only a write of the counter itself clears it.
       wr(A_STATUS, 32'h8);
+      rd(A_OVF, q);
+      if (q != n)
+        err($sformatf("STATS_OVF_COUNT %0d after a write of STATUS, %0d before it", q, n));
       wr(A_OVF, 32'h0);
       rd(A_STATUS, q);
       if (q[3]) err("STATUS.OVERFLOW not cleared by a write of 1");
