@@ -761,7 +761,9 @@ Checkers common to these tests:
      - none
      - none
    * - receive side: reassembly and error discard
-     - ``preempt_rx_errors_25g`` (gateway at 25G, link partner), seeds 1 and 2
+     - ``preempt_rx_errors_25g`` (gateway at 25G, link partner), seeds 1 and 2;
+       ``sensor_preempt_rx_errors_10g`` (sensor port at 10G, the same cases with
+       ``PRX_BER_TIMER_10G`` shortened to 2000 cycles), seeds 1 and 2
      - Crafted mPackets (fragments with the mCRC of the frame so far, the final one with the
        FCS): a three-fragment frame with an express frame between its fragments (delivered,
        PMAC); a dropped fragment; a corrupted mCRC on a first fragment; an unknown SMD between
@@ -1038,6 +1040,18 @@ headroom arithmetic (METRIC ``fc_example_headroom_pages``) and fails when the se
        ``fc_xoff_tail_drops`` (frames of the lossless class tail-dropped: zero,
        checked); ``fc_xoff_other_class_drops``, ``fc_xoff_fill_max_class<c>_pages`` (highest
        modelled fill of the lossless class; for diagnosis, no target).
+   * - refresh of an XOFF that stays on
+     - ``fc_sensor_tx_refresh_10g`` (sensor-port example, seed 1)
+     - ``fc_sensor_tx_xoff_10g`` with ``+FC_REFRESH_HOLD``: after the burst the host RX stays
+       stalled for three refresh intervals (``TXFR_FC_REFRESH`` 600 quanta) plus the checker's
+       tolerance, so the lossless class stays XOFF; at least two refresh frames in the hold
+       (the third may wait for a data frame on the TX line past the hold), the class still
+       XOFF at its end, every refresh within the interval and before the pause lapses
+       (``vg_fc_gen_checker``), then the rest of ``fc_sensor_tx_xoff_10g``. The other tests
+       above end their XOFF episodes before one refresh interval (no refresh frame in
+       ``fc_sensor_tx_xoff_10g``), so they do not show that the refresh timer runs.
+     - none
+     - as ``fc_sensor_tx_xoff_10g``
    * - the block pauses itself
      - ``fc_loopback_pfc_25g`` (gateway example), ``fc_sensor_loopback_pfc_10g`` (sensor-port
        example)
@@ -1249,7 +1263,8 @@ timestamps:
      - none
      - ``ts_tx_err_max_cycles`` (target at most 1 core cycle)
    * - one-step (transparent update and Sync origination)
-     - ``ptp_onestep_25g`` (seeds 1, 2), ``ptp_onestep_10g`` (seed 1), gateway
+     - ``ptp_onestep_25g`` (seeds 1, 2), ``ptp_onestep_10g`` (seed 1), gateway;
+       ``sensor_ptp_onestep_10g`` (the 10G test on the sensor port, seed 1)
      - The Scapy PTP set and the one-step set (``ptp_onestep_frames.hex``: Sync, Delay_Req,
        Pdelay_Req, Pdelay_Resp untagged and 802.1Q with correctionField 0, near the 64-bit
        wrap and negative; an S-tag, two tags, Follow_Up, Delay_Resp, Announce, a non-PTP frame
@@ -2584,12 +2599,13 @@ record's flags are read (for example ``RX_CRC_ALIGN`` is an FCS error without a 
        after the soft reset (the PCS relocks first; the TX events come from the first cycles).
        METRIC ``stats_init_done_cycles_max`` (release to the end of the first read with
        ``INIT_DONE`` 1, an upper bound; target at most 1,344 cycles).
-   * - ``stats_overrate``
-     - The same bench with ``+OVERRATE`` and without the statistics checkers: every source
-       bursts 8 records in consecutive cycles, three times, beyond the page's rates. Lost
-       events must set ``OVERFLOW`` (cleared by a write of 1) and count in
-       ``STATS_OVF_COUNT`` (at least one per ``stats_irq_ev[1]`` pulse, cleared by a write);
-       then CLEAR and two random rounds compared exactly.
+   * - ``stats_overrate``, ``stats_overrate_2cls``
+     - The same bench with ``+OVERRATE`` and without the statistics checkers, 8 and 2 classes:
+       every source bursts 8 records in consecutive cycles, three times, beyond the page's
+       rates. Lost events must set ``OVERFLOW`` (cleared by a write of 1) and count in
+       ``STATS_OVF_COUNT`` (at least one per ``stats_irq_ev[1]`` pulse; unchanged by the write
+       of ``STATUS``, cleared by a write of the counter, the register map's RC); then CLEAR and
+       two random rounds compared exactly.
    * - ``stats_top_25g``, ``stats_top_10g``, ``sensor_stats_top_10g``
      - Top level (``vg_test_stats_top.svh``): counters cleared after reset with
        ``STATS_CMD.CLEAR``; random host TX frames of every class with host aborts onto the line

@@ -30,6 +30,7 @@ class vg_fc_test_xoff extends vg_fc_test_base;
   int               n_frames = 1500;
   bit [7:0]         lossless = 8'hff;
   realtime          partner_delay;
+  bit               refresh_hold = $test$plusargs("FC_REFRESH_HOLD");
   realtime          until_t[8];
   realtime          pend_t[$];
   int               pend_c[$];
@@ -169,8 +170,29 @@ class vg_fc_test_xoff extends vg_fc_test_base;
     if (max_fill[c] > ex_xoff + head)
       fail($sformatf("burst: modelled fill %0d pages above XOFF %0d + headroom %0d", max_fill[c],
                      ex_xoff, head));
+    if (refresh_hold) refresh_hold_phase();
     env.rx_slv.ready_pct = 100;
     #(20us);
+  endtask
+
+  // With +FC_REFRESH_HOLD (fc_sensor_tx_refresh_10g): the host RX stays stalled after the
+  // burst for three refresh intervals (TXFR_FC_REFRESH, the example's 600 quanta), so the class
+  // stays XOFF; the block must send the XOFF frame again every interval (TX framer page,
+  // "PAUSE/PFC generator", refresh timer): at least two refreshes in the hold (the third may
+  // wait for a frame on the TX line beyond the hold), the class still XOFF at its end, each
+  // refresh within the interval and before the pause lapses (vg_fc_gen_checker), and the
+  // partner kept paused (no tail drop of the lossless class, checked at the end).
+  task refresh_hold_phase();
+    int c = ex_class;
+    int r0 = gen.refresh_n[c];
+    realtime hold = 3 * gen.refresh_time + gen.refresh_tol;
+    #(hold);
+    $display("INFO  %s: refresh hold of %0.1f ns: %0d refreshes of class %0d, XOFF %0b",
+             name, hold / 1ns, gen.refresh_n[c] - r0, c, gen.xoff[c]);
+    if (!gen.xoff[c]) fail("refresh hold: the class left XOFF with the host RX stalled");
+    if (gen.refresh_n[c] - r0 < 2)
+      fail($sformatf("refresh hold: %0d refreshes in three refresh intervals (%0.1f ns)",
+                     gen.refresh_n[c] - r0, gen.refresh_time / 1ns));
   endtask
 
   // Received frames charge the fill model.

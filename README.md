@@ -115,7 +115,7 @@ Built in this release, with its unit and top-level tests (figures below the resu
 The test command (what `.ci/run` calls after installing its packages):
 
 ```
-make lint test elab formal
+make lint test elab formal mutants
 ```
 
 - `make lint`: Verilator `-Wall` and slang on both configurations (waivers with reasons in
@@ -130,6 +130,11 @@ make lint test elab formal
   with both clocks free, skid buffer, one clock-gate enable register, the quiesce sequencer;
   `dv/formal/README.rst`), task by task; an undecided proof fails. Closes with `N passed, N
   failed`.
+- `make mutants`: the mutation campaign of `dv/mutants/mutants.tsv` (30 deliberate one-line
+  RTL faults drawn by `dv/scripts/draw_mutants.sh`, each applied to a copy of the tree under
+  `build/mutants`, never to the product, and run against the test named in its row);
+  one `PASS`/`FAIL` line per mutant, closing with `N passed, N failed` (doc/testplan.rst,
+  "Mutation campaign"). `.ci/run` runs it after `make test`.
 
 Outside CI (each fails when it cannot run; see `syn/README.rst` and `doc/testplan.rst`):
 
@@ -383,9 +388,11 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   than passed from the configuration wrappers.
 - CI: the top-level, RX-path, flow-control, preemption and power groups each build their
   own `tb_vg_top` per configuration because each compiles its own test package (one package
-  would save about 8 builds); long sweeps run on one seed. `make coverage` and the 30-mutant
-  campaign are not run by CI (`dv/tests/stats/run_mutants.sh` runs four planted bugs by
-  hand; the power checkers' planted bugs are listed in the test plan and `dv/formal/README.rst`).
+  would save about 8 builds); long sweeps run on one seed. `make coverage` is not run by CI;
+  `make mutants` is (after `make test`; each mutant builds its own bench from its copy of the
+  tree). The planted bugs outside the 30-mutant table (`dv/tests/stats/run_mutants.sh`,
+  `dv/scripts/run_mutants_tb.py`, the power checkers' planted bugs in the test plan and
+  `dv/formal/README.rst`) are run by hand.
 - Random stimulus depends on the build: a seed reproduces a run only with the same sources.
 - Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative slack in either
   configuration; after layout the slack will be smaller. Test-mode timing of
