@@ -2727,6 +2727,314 @@ run ends with ``TEST FAILED`` (a build error or a time-out is not a kill).
      - killed by ``fc_tx_space_25g``: a frame of paused class 2 (1514 octets, 95 beats)
        37,326 host cycles from its first beat to TLAST
 
+Mutation campaign
+-----------------
+
+Deliberate test bugs (mutants): 30 one-line faults of the RTL, to show that the tests fail when
+a line of logic is wrong. ``make mutants`` (``dv/scripts/run_mutants.sh``, run by ``.ci/run``
+after ``make test``) applies each to a copy of the tree under ``build/mutants/<id>/tree``, never
+to the product, builds the row's test from the copy and runs it on the row's seed. The table,
+with old text, new text, class, rule, test, configuration and result of every row, is
+``dv/mutants/mutants.tsv``; these rows and the planted bugs above are separate (the statistics
+mutants of ``dv/tests/stats/run_mutants.sh``, ``dv/scripts/run_mutants_tb.py`` and the power
+checkers' planted faults stay as they are and are not among the 30).
+
+Drawing. ``bash dv/scripts/draw_mutants.sh 20261219 200`` on commit ``ed9f045`` (the output is
+``dv/mutants/draw.txt``): ``dv/scripts/mutant_lines.py list`` gives every candidate logic line of
+``rtl/**/*.v`` (7,589: continuous and procedural assignments, ``if`` conditions, case selectors
+and items; not comments, blank lines, declarations without an initialiser, parameters, port
+lists, instance connections, ``for`` headers, reset tests, elaboration checks or the macro
+models of ``rtl/common/tech``); ``shuf -n 200`` with a random source made from the seed
+(AES-256-CTR of a zero stream keyed by it, the seeded source of the GNU coreutils manual; a
+``yes <seed>`` source repeats one byte pattern and leaves the list nearly in file order) draws
+200; the pick rule then walks them in drawing order and takes the first 15 control and 15 data
+lines whose text occurs once in their file (6 passed over: 4 texts not unique, 2 control lines
+after the 15th). Control: a condition, or an assigned name that is a state, handshake,
+counter, pointer, select or enable term (the name list is in ``mutant_lines.py``). The rule
+classes some lines by name only: ``advance`` (M06) and ``cur_v`` (M13) of the list executor
+are data by the rule though they act as control. ``rtl/psfp`` did not exist on ``ed9f045``;
+``rtl/tsel``, ``rtl/rxcls`` and ``rtl/stats`` were drawn as they were there.
+
+Mutation, one of a fixed set per line: INV (invert a condition or value), SWAP (``&&`` and
+``||``), OBO (off by one on a constant, compare or bit index; the next code or register for a
+case label), DROP (drop a term), STUCK (stuck at a constant: an enable, a valid or a reset
+value). The run finds each line by its old text, which must occur exactly once in the file
+(else the row fails as cannot-apply); the drawn line number is kept for reference.
+
+Classification. KILLED: the test's log holds ``TEST FAILED`` (scoreboard, check or cycle
+watchdog) or a failed assertion. A build error, a missing log, a crash without a verdict, the
+runner's wall-clock limit (900 s) or text that cannot be applied fails the row and is never a
+kill. SURVIVED fails ``make mutants`` unless the row is EQUIVALENT (an eqy proof, run by the
+target, that passes) or WAIVED (with its reason; at most two). Each row's outcome is compared
+with its result column; a mismatch fails. Where a mutant hangs a top-level test, the row gives
+a tighter ``+WATCHDOG`` (the top-level watchdogs of 4 to 20 million core cycles take far longer
+than the 900 s limit at the simulation speed of a shared machine: ``sensor_loopback_10g``
+simulates 109 us in 16 s, its watchdog is 51 ms); ``make mutants`` then also runs the
+unmutated tree with the same plusargs (``BASE-<test>``), which must pass.
+
+Configuration: the sensor port (the smallest shipped configuration) unless the line exists only
+in the gateway; unit benches where the unit has one (the stats bench with ``NUM_CLASSES=2``, the
+sensor port's count). M28 (``vg_ram_sp`` bank decode) exists only in memories of more than one
+256x256 macro, which only the gateway's buffers use; ``common_ram_sp`` covers those mappings.
+
+Results of the runs on this tree (each row run by ``make mutants`` on its own, in lanes of one
+or two mutants at a time on a machine shared with other builds at a load of 17 to 25 on 8
+cores; seed 1 each): 29 KILLED, 1 WAIVED (M19), 0 EQUIVALENT, 0 SURVIVED; 21 of the 29 kills
+by a scoreboard or check (``TEST FAILED``), 5 by a failed assertion, 3 by the cycle watchdog
+(with the rows' ``+WATCHDOG``), and the unmutated runs ``BASE-sensor_loopback_10g`` and
+``BASE-fc_sensor_granted_10g`` pass. A row was run on the tree as it was at its run; the
+test files changed after some rows had run (the preemption test package, the statistics
+bench's over-rate phase, the flow-control refresh hold, the TX-path head-length check) gained
+only cases and checks that the earlier rows' tests do not run or that are off by default.
+
+What the first choice of test missed, and what kills the mutant now:
+
+* M01 (``vg_rxmac_fcs``, link-bad event stuck off): survived ``sensor_preempt_10g``, which has
+  no link failure during a reassembly. New test ``sensor_preempt_rx_errors_10g``, the cases of
+  ``preempt_rx_errors_25g`` on the sensor port (RX MAC page, "Merge and reassembly": a link-bad
+  event discards an open reassembly): the fragment after the hi_ber arrives at the host.
+* M02 (``vg_txq_qmgr``, head-valid default inverted): survived ``tx_sensor_10g`` and
+  ``fc_sensor_granted_10g``. Its effects are one cycle of wait on a grant that finds the head
+  invalid and ``txq_q_head_len`` all ones on every other cycle; a link-table write it skips at a
+  return leaves an entry that, in the returns these tests make, still names the right frame
+  (reasoned from the queue manager, not checked). New check ``vg_txp_headlen_check`` (interfaces
+  page, "txq and tsel": all ones only for a cut-through frame of unknown length), run by the new
+  test ``tx_sensor_headlen_10g``: a known head length may become all ones only after a grant of
+  its class.
+* M14 (``vg_stats_regs``, any other write clears ``STATS_OVF_COUNT``): survived the over-rate
+  phase, which wrote ``STATUS`` and the counter before reading either. The phase now reads the
+  counter after the write of ``STATUS`` (register map, RC: cleared by a write of the counter);
+  new test ``stats_overrate_2cls`` (the sensor port's two classes).
+* M16 (``vg_rxcls_wctx``, class of a drop event decided on the first line taken from the
+  previous frame): survived ``sensor_stats_top_10g`` (no per-class drop there); killed by the
+  existing ``fc_sensor_tx_xoff_10g`` (per-class tail-drop counters against the frames missing
+  at the host).
+* M17 (``vg_txfr_fc``, refresh timer enable inverted): survived ``fc_sensor_tx_xoff_10g``, whose
+  XOFF episodes all end before one refresh interval (no refresh frame on the product either).
+  New test ``fc_sensor_tx_refresh_10g``: XOFF held three refresh intervals, at least two
+  refreshes (the product sends 3, longest gap 30.8 us for the 30.7 us interval).
+* M22 (``vg_stats``, idle counter reset inverted): not run on ``stats_rmw_2cls``, whose bench
+  leaves the idle flag unconnected; killed by ``sensor_pwr_gate_idle_10g`` (the statistics gate
+  must close in an idle gap).
+* M23 (``vg_txfr_ptp_add``, CRC correction start value): no existing sensor-port test sends a
+  one-step frame (not run against one). New registration ``sensor_ptp_onestep_10g`` of
+  ``ptp_onestep_10g`` on the sensor port.
+* M30 (``vg_rxmac_asm``, respond decode without the valid): survived ``sensor_preempt_10g``,
+  which runs its merges with ``VERIFY_DIS`` or without receiving a respond; killed by
+  ``sensor_pwr_mix_10g`` (``MM_RESPOND_RX`` against the respond mPackets of the loopback).
+* M10, M15, M21: the first runs of M10 (``tx_sensor_10g``) and M15 (``sensor_loopback_10g``)
+  hung until the runner's 900 s limit (a failure, not a kill); with ``+WATCHDOG`` (500,000
+  cycles for ``sensor_loopback_10g``, which passes in about 42,600; 1,000,000 for
+  ``fc_sensor_granted_10g``) the cycle watchdog fails them.
+* M19 (``vg_tsu_txts``, time-out hit without the entry match): WAIVED. The line acts only when
+  the oldest marked TX timestamp entry times out after a lost PCS TX timestamp record; the PCS
+  transmit page shows that a record is lost only with marked blocks less than about 6 PMA
+  cycles apart, which frames of 64 octets or more do not give, so no top-level stimulus reaches
+  it, the time-stamping unit has no unit bench, and ``vg_ts_checker`` fails any completion with
+  ``NO_RECORD``. A tsu unit bench that drops records would cover it; not written.
+* M08: its first run did not build, because the copy took a test file that was being edited
+  in the working tree at that moment (``make mutants`` copies the working tree, tracked and
+  untracked files); run again, killed.
+
+Wall time. No single run of all 30 rows was made: the rows ran in parts as above. The sum of
+the rows' own times (copy, build and run) is 6,969 s, about 58 min for two lanes
+(``VG_JOBS=2``) at that load; the 19 top-level rows took 179 to 464 s each to build and run
+there (build about 100 CPU seconds each with ccache for the runtime objects, runs 490 CPU
+seconds in all). Estimate for ``VG_JOBS=8`` on an idle 8-core machine (about 3,200 CPU seconds
+of builds and runs in all, the longest row about 5 minutes): 7 to 12 minutes, after ``make
+test`` in ``.ci/run``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 9 7 26 22
+
+   * - id
+     - file (drawn line)
+     - class
+     - rule
+     - test
+     - result (seed 1)
+   * - M01
+     - ``rtl/rxmac/vg_rxmac_fcs.v`` (409)
+     - data
+     - STUCK
+     - ``sensor_preempt_rx_errors_10g``
+     - KILLED: unexpected frame len 700 cls 1 ...
+   * - M02
+     - ``rtl/txq/vg_txq_qmgr.v`` (378)
+     - control
+     - INV
+     - ``tx_sensor_headlen_10g``
+     - KILLED: assertion of ``vg_txp_headlen_check.sv``
+   * - M03
+     - ``rtl/rxra/vg_rxra_wr.v`` (360)
+     - control
+     - STUCK
+     - ``rxra_ppm``
+     - KILLED: 4 mismatches (25G+ 1, 25G- 1, 10G+ 1, 10G- ...
+   * - M04
+     - ``rtl/pcs_tx/vg_pcs_tx.v`` (105)
+     - control
+     - DROP
+     - ``pcs_tx_line``
+     - KILLED: assertion of ``vg_pcs_tx_sva.sv``
+   * - M05
+     - ``rtl/rxmac/vg_rxmac_rs.v`` (260)
+     - control
+     - OBO
+     - ``sensor_preempt_10g``
+     - KILLED: RX tail drops of class 0 (frames missing at ...
+   * - M06
+     - ``rtl/tsel/vg_tsel_gcl_exec.v`` (215)
+     - data
+     - SWAP
+     - ``sensor_gcl_sched_10g``
+     - KILLED: GCL_LATE ...
+   * - M07
+     - ``rtl/rxra/vg_rxra_wr.v`` (268)
+     - control
+     - SWAP
+     - ``rxra_ppm``
+     - KILLED: 2 mismatches (25G+ 1, 25G- 0, 10G+ 1, 10G- ...
+   * - M08
+     - ``rtl/rxmac/vg_rxmac_fcs.v`` (270)
+     - data
+     - DROP
+     - ``sensor_preempt_10g``
+     - KILLED: RX tail drops of class 0 (frames missing at ...
+   * - M09
+     - ``rtl/txfr/vg_txfr_sched.v`` (345)
+     - data
+     - INV
+     - ``sensor_stats_top_10g``
+     - KILLED: TXA[5] (0x428) = 0, model 9 (+ up to ...
+   * - M10
+     - ``rtl/txq/vg_txq_flist.v`` (88)
+     - data
+     - INV
+     - ``sensor_loopback_10g``, ``+WATCHDOG=500000``
+     - KILLED: cycle watchdog
+   * - M11
+     - ``rtl/txfr/vg_txfr_regs.v`` (113)
+     - control
+     - OBO
+     - ``sensor_apb_regs``
+     - KILLED: read 0x7034: PSLVERR 1, expected ...
+   * - M12
+     - ``rtl/stats/vg_stats_regs.v`` (154)
+     - control
+     - STUCK
+     - ``stats_rmw_2cls``
+     - KILLED: 1 ...
+   * - M13
+     - ``rtl/tsel/vg_tsel_gcl_exec.v`` (267)
+     - data
+     - STUCK
+     - ``sensor_gcl_sched_10g``
+     - KILLED: window 50068001450..50068005450 ns of gates 02: ...
+   * - M14
+     - ``rtl/stats/vg_stats_regs.v`` (249)
+     - control
+     - INV
+     - ``stats_overrate_2cls``
+     - KILLED: 1 ...
+   * - M15
+     - ``rtl/txmm/vg_txmm.v`` (389)
+     - control
+     - SWAP
+     - ``sensor_loopback_10g``, ``+WATCHDOG=500000``
+     - KILLED: cycle watchdog
+   * - M16
+     - ``rtl/rxcls/vg_rxcls_wctx.v`` (291)
+     - data
+     - INV
+     - ``fc_sensor_tx_xoff_10g``
+     - KILLED: RX tail drops of class 0 (frames missing at the ...
+   * - M17
+     - ``rtl/txfr/vg_txfr_fc.v`` (130)
+     - control
+     - INV
+     - ``fc_sensor_tx_refresh_10g``
+     - KILLED: refresh hold: 0 refreshes in three refresh ...
+   * - M18
+     - ``rtl/pcs_rx/vg_pcs_rx_gbx.v`` (88)
+     - control
+     - INV
+     - ``pcs_rx_lock``
+     - KILLED: 37 mismatches (25G 18, 10G ...
+   * - M19
+     - ``rtl/tsu/vg_tsu_txts.v`` (311)
+     - data
+     - DROP
+     - ``sensor_ptp_cpl_10g``
+     - WAIVED (see above)
+   * - M20
+     - ``rtl/rxmac/vg_rxmac_rs.v`` (405)
+     - control
+     - STUCK
+     - ``sensor_loopback_10g``
+     - KILLED: assertion of ``vg_if_rxm_sva.sv``
+   * - M21
+     - ``rtl/txq/vg_txq_qmgr.v`` (316)
+     - control
+     - STUCK
+     - ``fc_sensor_granted_10g``, ``+WATCHDOG=1000000``
+     - KILLED: cycle watchdog
+   * - M22
+     - ``rtl/stats/vg_stats.v`` (311)
+     - control
+     - INV
+     - ``sensor_pwr_gate_idle_10g``
+     - KILLED: gate STATS still running at the end of an idle ...
+   * - M23
+     - ``rtl/txfr/vg_txfr_ptp_add.v`` (190)
+     - data
+     - OBO
+     - ``sensor_ptp_onestep_10g``
+     - KILLED: line frame id=150 len=64 cls=0 smd=d5 st=0000 ...
+   * - M24
+     - ``rtl/stats/vg_stats.v`` (166)
+     - data
+     - INV
+     - ``stats_rmw_2cls``
+     - KILLED: 24 ...
+   * - M25
+     - ``rtl/rxcls/vg_rxcls_egr.v`` (299)
+     - control
+     - INV
+     - ``rx_sensor_10g``
+     - KILLED: assertion of ``vg_if_axis_rx_sva.sv``
+   * - M26
+     - ``rtl/common/vg_cdc_pulse.v`` (60)
+     - data
+     - STUCK
+     - ``common_cdc_pulse``
+     - KILLED: 324500 errors (see ERROR ...
+   * - M27
+     - ``rtl/fec/vg_fec_dec_trap.v`` (207)
+     - data
+     - INV
+     - ``fec_dec``
+     - KILLED: 342 ...
+   * - M28
+     - ``rtl/common/vg_ram_sp.v`` (142)
+     - data
+     - OBO
+     - ``common_ram_sp``
+     - KILLED: 40828 errors (see ERROR ...
+   * - M29
+     - ``rtl/pwr/vg_pwr_qseq.v`` (202)
+     - data
+     - SWAP
+     - ``pwrunit_qseq``
+     - KILLED: assertion of ``vg_pwr_qseq_sva.sv``
+   * - M30
+     - ``rtl/rxmac/vg_rxmac_asm.v`` (92)
+     - data
+     - DROP
+     - ``sensor_pwr_mix_10g``
+     - KILLED: gate TXQ_CORE still running at the end of an ...
+
 Not covered yet
 ---------------
 
@@ -2753,7 +3061,6 @@ These features of the specification have no test:
   next to a FEC block with errors, bypass at the top level, FEC with +-100 ppm outside the
   timestamp tests, FEC with preemption, flow control or clock gating, and the uncorrectable,
   lock and reset modes on the gateway at 10G (run on the sensor port only) are not tested.
-* Mutants: no mutant table and no mutant runs.
 * Formal: ``make formal`` (run by ``.ci/run``) proves the synchronous FIFO, the asynchronous
   FIFO with both clocks free, the skid buffer, one clock-gate enable register and the quiesce
   sequencer (``dv/formal/README.rst``); no arbiter, credit counter or page accounting has a

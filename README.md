@@ -184,6 +184,7 @@ from `make synth` runs of commit a9067b5.
 | RX start-of-frame wake: margin from the RX MAC's first gated edge to the frame's first word at its input, arrival swept against the gate's close, clock phase and +-100 ppm | `rx_wake_margin_cycles_min` 9 (25G), 28 (gateway 10G), 14 (sensor port); wake latency max 5.0 core cycles; no word lost | margin of at least 1 cycle, no loss at line rate | `make test-pwr_wake_margin_25g`, `make test-pwr_wake_margin_10g`, `make test-sensor_pwr_wake_margin_10g` |
 | Quiesce accept time, request to accept at the ports, traffic in both directions | `quiesce_accept_cycles_max` 194 / 233 (seeds 1, 2) of a bound of 293 at 25G; 206 (race test); sensor port 10G 514 of 581 | one maximum frame time plus 100 core cycles (293 at 25G, 581 at 10G for 1518 octets) | `make test-pwr_quiesce_25g`, `make test-pwr_quiesce_race_25g`, `make test-sensor_pwr_quiesce_10g` |
 | Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer) | 15 of 15 SymbiYosys tasks proved | all | `make formal` |
+| Mutation campaign: 30 one-line RTL faults (15 control, 15 data lines drawn by `dv/scripts/draw_mutants.sh 20261219 200` on commit ed9f045), each on a copy of the tree, run on the sensor port or a unit bench | 29 killed, 1 waived (M19, the TX timestamp time-out that no stimulus reaches), 0 equivalent, 0 survived; each row run separately (no single run of all 30; doc/testplan.rst, "Mutation campaign") | every mutant killed, proved equivalent or waived (at most two) | `make mutants` |
 | Test runs | 282 passed, 0 failed; 4 runs of the known-issue tests below failed (printed as KNOWN) | all pass | `make test` |
 | `.ci/run` wall time (lint, test, elab and formal side by side; clean clone of 2dc065c, 8 cores, empty HOME; closing line `306 passed, 0 failed`) | 16 min 55 s (117 CPU-minutes) | 10 minutes (aim) | `.ci/run` |
 | Functional cover points; RTL lines; RTL branches (a run of an earlier tree, before preemption, time stamping, scheduling, flow control, statistics and power; not repeated) | 22 of 22 cover-point checks; 94.3 %; 91.1 % | all; 90%; 90% | `make coverage` |
@@ -393,6 +394,13 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   tree). The planted bugs outside the 30-mutant table (`dv/tests/stats/run_mutants.sh`,
   `dv/scripts/run_mutants_tb.py`, the power checkers' planted bugs in the test plan and
   `dv/formal/README.rst`) are run by hand.
+- Mutation campaign (`make mutants`): the copies are taken from the working tree, so a file
+  edited while it runs reaches the mutants started after the edit; the top-level tests'
+  watchdogs (4 to 20 million core cycles) take longer than the runner's 900 s limit at the
+  simulation speed, so a mutant that hangs a test needs a row with a tighter `+WATCHDOG`
+  (three rows have one); the control/data class of a drawn line is decided by its assigned
+  name, so two list-executor lines acting as control count as data; the waived M19 leaves the
+  TX timestamp time-out path without a test (no tsu unit bench).
 - Random stimulus depends on the build: a seed reproduces a run only with the same sources.
 - Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative slack in either
   configuration; after layout the slack will be smaller. Test-mode timing of
