@@ -3052,7 +3052,9 @@ These features of the specification have no test:
 * Statistics ("Statistics" above): no top-level test sends merge, time-stamp, MAC control
   (PAUSE, PFC) or queue-limit traffic, so those counters are checked at the top level only to
   read 0; the unit test covers them from records. The snapshot and clear-on-read of the STATS
-  window run only in the unit test. No mutant of the statistics unit is in a table.
+  window run only in the unit test. The statistics mutants of the campaign table (M12, M14, M22,
+  M24; "Mutation campaign") are killed by unit and power tests, none by a top-level statistics
+  test.
 * Clock gating and quiesce: the parts listed under "Power" as not checked.
 * BASE-R FEC: no check against the Annex 74A example vectors; the statistics counters of the
   frames dropped after uncorrectable FEC blocks, the interrupt cause FEC_UNCORR and
