@@ -115,7 +115,7 @@ Built in this release, with its unit and top-level tests (figures below the resu
 The test command (what `.ci/run` calls after installing its packages):
 
 ```
-make lint test elab formal
+make lint test elab formal mutants
 ```
 
 - `make lint`: Verilator `-Wall` and slang on both configurations (waivers with reasons in
@@ -131,6 +131,11 @@ make lint test elab formal
   the selector's grant decision, the credit-based shapers, the TX free list's page accounting;
   `dv/formal/README.rst`), task by task; an undecided proof fails. Closes with `N passed, N
   failed`.
+- `make mutants`: the mutation campaign of `dv/mutants/mutants.tsv` (30 deliberate one-line
+  RTL faults drawn by `dv/scripts/draw_mutants.sh`, each applied to a copy of the tree under
+  `build/mutants`, never to the product, and run against the test named in its row);
+  one `PASS`/`FAIL` line per mutant, closing with `N passed, N failed` (doc/testplan.rst,
+  "Mutation campaign"). `.ci/run` runs it after `make test`.
 
 Outside CI (each fails when it cannot run; see `syn/README.rst` and `doc/testplan.rst`):
 
@@ -183,6 +188,7 @@ from `make synth` runs of commit a9067b5.
 | RX classifier command FIFOs under minimum frames and fragments of both contexts, discards, runts, host RX stalled with tail drops (runs of this branch) | at most 1 command in each FIFO and 1 in both together (gateway and sensor port, seeds 1, 2); no push into a full FIFO | the page's bound: 3 in both (gateway), 2 (sensor port) | `make test-preempt_rx_cmd_25g`, `make test-sensor_preempt_rx_cmd_10g` |
 | Quiesce accept time, request to accept at the ports, traffic in both directions | `quiesce_accept_cycles_max` 194 / 233 (seeds 1, 2) of a bound of 293 at 25G; 206 (race test); sensor port 10G 514 of 581 | one maximum frame time plus 100 core cycles (293 at 25G, 581 at 10G for 1518 octets) | `make test-pwr_quiesce_25g`, `make test-pwr_quiesce_race_25g`, `make test-sensor_pwr_quiesce_10g` |
 | Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer, selector grant decision, credit-based shapers, TX free-list page accounting) | 20 of 20 SymbiYosys tasks passed (19 unbounded proofs, the 8-page free list bounded to 22 cycles); 1265 s wall time at a load average of about 28 (557 s in an earlier run) | all | `make formal` |
+| Mutation campaign: 30 one-line RTL faults (15 control, 15 data lines drawn by `dv/scripts/draw_mutants.sh 20261219 200` on commit ed9f045), each on a copy of the tree, run on the sensor port or a unit bench | 29 killed, 1 waived (M19, the TX timestamp time-out that no stimulus reaches), 0 equivalent, 0 survived; each row run separately (no single run of all 30; doc/testplan.rst, "Mutation campaign") | every mutant killed, proved equivalent or waived (at most two) | `make mutants` |
 | Test runs | 282 passed, 0 failed; 4 runs of the known-issue tests below failed (printed as KNOWN) | all pass | `make test` |
 | `.ci/run` wall time (lint, test, elab and formal side by side; clean clone of 2dc065c, 8 cores, empty HOME; closing line `306 passed, 0 failed`) | 16 min 55 s (117 CPU-minutes) | 10 minutes (aim) | `.ci/run` |
 | Functional cover points; RTL lines; RTL branches (a run of an earlier tree, before preemption, time stamping, scheduling, flow control, statistics and power; not repeated) | 22 of 22 cover-point checks; 94.3 %; 91.1 % | all; 90%; 90% | `make coverage` |
@@ -406,9 +412,18 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   than passed from the configuration wrappers.
 - CI: the top-level, RX-path, flow-control, preemption and power groups each build their
   own `tb_vg_top` per configuration because each compiles its own test package (one package
-  would save about 8 builds); long sweeps run on one seed. `make coverage` and the 30-mutant
-  campaign are not run by CI (`dv/tests/stats/run_mutants.sh` runs four planted bugs by
-  hand; the power checkers' planted bugs are listed in the test plan and `dv/formal/README.rst`).
+  would save about 8 builds); long sweeps run on one seed. `make coverage` is not run by CI;
+  `make mutants` is (after `make test`; each mutant builds its own bench from its copy of the
+  tree). The planted bugs outside the 30-mutant table (`dv/tests/stats/run_mutants.sh`,
+  `dv/scripts/run_mutants_tb.py`, the power checkers' planted bugs in the test plan and
+  `dv/formal/README.rst`) are run by hand.
+- Mutation campaign (`make mutants`): the copies are taken from the working tree, so a file
+  edited while it runs reaches the mutants started after the edit; the top-level tests'
+  watchdogs (4 to 20 million core cycles) take longer than the runner's 900 s limit at the
+  simulation speed, so a mutant that hangs a test needs a row with a tighter `+WATCHDOG`
+  (three rows have one); the control/data class of a drawn line is decided by its assigned
+  name, so two list-executor lines acting as control count as data; the waived M19 leaves the
+  TX timestamp time-out path without a test (no tsu unit bench).
 - Random stimulus depends on the build: a seed reproduces a run only with the same sources.
 - Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative slack in either
   configuration; after layout the slack will be smaller. Test-mode timing of
