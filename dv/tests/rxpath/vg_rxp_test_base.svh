@@ -123,7 +123,7 @@ class vg_rxp_test_base extends vg_test_base;
     return 1'b0;
   endfunction
 
-  task connect_rx();
+  virtual task connect_rx();
     vg_frame a;
     forever begin
       bit hit = 1'b0;

@@ -1,0 +1,9 @@
+# Stream filters, sensor port at 10G, link partner: the phases of psfp_sdu_25g
+# (dv/tests/psfp/vg_psfp_test_sdu.svh).
+TESTS += psfp_sensor_sdu_10g
+psfp_sensor_sdu_10g_TOP      = tb_vg_top
+psfp_sensor_sdu_10g_FILES    = $(PSFP_TB_FILES)
+psfp_sensor_sdu_10g_ARGS     = $(PSFP_TB_ARGS) -GCFG=1
+psfp_sensor_sdu_10g_PLUSARGS = +TEST=psfp_sensor_sdu_10g +SPEED_10G
+psfp_sensor_sdu_10g_SEEDS    = 1
+psfp_sensor_sdu_10g_COST     = 90

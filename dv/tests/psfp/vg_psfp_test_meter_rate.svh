@@ -1,0 +1,76 @@
+// psfp_meter_rate_25g: accuracy of the flow meter's rate, link partner at 25G, back-to-back
+// frames of one stream (far above the meter's rates), colour-blind. Runs: 64-octet frames,
+// 1518-octet frames and mixed sizes (64 to 1518), each at least 2,000 frames (N_FRAMES), with
+// an uncoupled meter (CIR 5 Gb/s, EIR 0) and a coupled one (CIR 4 Gb/s, EIR 3 Gb/s, CF 1). The
+// passed rate is the octets of the frames the host received (DA to FCS, the length the meter
+// charges), less the committed and excess burst sizes that the full buckets let through at the
+// start, over the time from the first to the last end decision; it must be within 1 % of CIR
+// (+ EIR where coupled). Every frame is also checked against the model. Prints METRIC
+// psfp_meter_rate_<run>_ppm (the passed rate's deviation from the target, parts per million)
+// and psfp_meter_rate_<run> (the passed rate, Mb/s).
+class vg_psfp_test_meter_rate extends vg_psfp_test_base;
+  localparam bit [47:0] DA0 = 48'h02_11_22_33_88_01;
+  localparam bit [47:0] SA0 = 48'h02_aa_bb_cc_dd_05;
+  int n_frames = 2000;
+
+  function new(string name, vg_env env);
+    super.new(name, env);
+    watchdog_cycles = 200_000_000;
+    void'($value$plusargs("N_FRAMES=%d", n_frames));
+  endfunction
+
+  task run_one(string run, int lo, int hi, longint cir, longint cbs, longint eir, longint ebs,
+               bit cf);
+    longint oct = 0;
+    longint t0 = -1;
+    longint t1 = 0;
+    longint first = psb.done.size();
+    real rate;
+    real target = real'(cir + (cf ? eir : 0));
+    real dev;
+    clear_psfp_counters();
+    // The buckets are full after an idle line (at least 10 us: far longer than either burst
+    // size takes to refill at these rates).
+    env.g_core.wait_cycles(4000);
+    pr.write_meter(0, cir, cbs, eir, ebs, cf, 1'b0, 1'b0, 1'b0);
+    for (int k = 0; k < n_frames; k++) begin
+      send_frame(stream_frame($urandom_range(hi, lo), DA0, SA0, 1'b1, 12'd400, 3'd0, 1'b0));
+      throttle(8);
+    end
+    psfp_drain();
+    for (longint i = first; i < psb.done.size(); i++) begin
+      vg_psfp_exp e = psb.done[i];
+      if (t0 < 0) t0 = e.t_eof;
+      t1 = e.t_eof;
+      if (e.chosen >= 0 && e.host[e.chosen] != null) oct += longint'(e.host[e.chosen].data.size());
+    end
+    if (t1 <= t0) begin
+      fail($sformatf("%s: no time span measured", run));
+      return;
+    end
+    rate = real'(oct - cbs - ((eir > 0) ? ebs : 0)) * 8.0e9 / real'(t1 - t0);
+    dev = (rate - target) / target;
+    $display("INFO  %s: %0d frames, %0d octets passed in %0d ns: %0.1f Mb/s, target %0.1f Mb/s",
+             run, psb.done.size() - first, oct, t1 - t0, rate / 1.0e6, target / 1.0e6);
+    $display("METRIC psfp_meter_rate_%s %0.1f Mb/s", run, rate / 1.0e6);
+    $display("METRIC psfp_meter_rate_%s_ppm %0d ppm", run, longint'(dev * 1.0e6));
+    if (dev > 0.01 || dev < -0.01)
+      fail($sformatf("%s: passed rate %0.1f Mb/s is %0.3f %% off the target %0.1f Mb/s", run,
+                     rate / 1.0e6, dev * 100.0, target / 1.0e6));
+    report_psfp(run);
+    check_counters(run);
+  endtask
+
+  virtual task run();
+    start_psfp(1'b1);
+    env.reg_write(16'h9000, 32'h5);  // PROMISC, BCAST_EN
+    pr.write_sid(0, 1'b1, vg_psfp_model::SID_NULL, DA0, vg_psfp_model::TAG_TAGGED, 12'd400, 0);
+    pr.write_filter(0, 1'b1, 1'b0, 0, 1'b1, 0, -1, 0, 1'b1, 0, 1'b0);
+    run_one("64", 64, 64, 5_000_000_000, 4_000, 0, 0, 1'b0);
+    run_one("1518", 1518, 1518, 5_000_000_000, 4_000, 0, 0, 1'b0);
+    run_one("mixed", 64, 1518, 5_000_000_000, 4_000, 0, 0, 1'b0);
+    run_one("64_coupled", 64, 64, 4_000_000_000, 4_000, 3_000_000_000, 4_000, 1'b1);
+    run_one("1518_coupled", 1518, 1518, 4_000_000_000, 4_000, 3_000_000_000, 4_000, 1'b1);
+    run_one("mixed_coupled", 64, 1518, 4_000_000_000, 4_000, 3_000_000_000, 4_000, 1'b1);
+  endtask
+endclass
