@@ -573,8 +573,10 @@ class vg_psfp_model;
   // Times (PTP, ns): t_hdr the time whose gate state and IPV the frame's query sees; t_chg the
   // time whose current interval its charge sees (a charge whose start interval has ended
   // passes uncharged); t_eof the meter time of its meter operation.
+  // good: the frame ends with a good status (no FCS error); a bad frame has its start
+  // decision (the gate query) but no end decision: no counter, charge, meter or blocking.
   function res_t decide(const ref byte unsigned d[], input longint t_hdr, input longint t_chg,
-                        input longint t_eof);
+                        input longint t_eof, input bit good = 1'b1);
     res_t r;
     int   f;
     int   g;
@@ -625,6 +627,14 @@ class vg_psfp_model;
         r.ipv_valid = gate[g].admin_ipv_valid;
         r.ipv = gate[g].admin_ipv;
       end
+    end
+    if (!good) begin
+      r.flags = 0;
+      r.ev_blocked = 1'b0;
+      r.pass = open;
+      r.ipv_valid = r.ipv_valid && open;
+      r.reason = "bad status: no end decision";
+      return r;
     end
     // 2. Maximum SDU size at the end.
     sdu = len - (frame_tagged(d) ? 20 : 16);
@@ -683,18 +693,19 @@ class vg_psfp_model;
   // IPV changes in between (one fate otherwise). Both are decided on the model's state, so the
   // boundary tests keep the gate's closed-state enables, octet limits and meters off there.
   function void decide_alts(const ref byte unsigned d[], input longint t_ga, input longint t_gb,
-                            input longint t_chg, input longint t_eof, ref res_t alts[$]);
+                            input longint t_chg, input longint t_eof, input bit good,
+                            ref res_t alts[$]);
     int f;
     alts.delete();
     f = filter_of(identify(d), frame_prio(d));
     if (f >= 0 && !flt[f].blocked && flt[f].gate_en && gate[flt[f].gate].enabled &&
         !flt[f].meter_en && gate_change_between(flt[f].gate, t_ga, t_gb)) begin
-      res_t a = decide(d, t_ga, t_chg, t_eof);
-      res_t b = decide(d, t_gb, t_chg, t_eof);
+      res_t a = decide(d, t_ga, t_chg, t_eof, good);
+      res_t b = decide(d, t_gb, t_chg, t_eof, good);
       alts.push_back(a);
       if (a.pass != b.pass || a.ipv_valid != b.ipv_valid || a.ipv != b.ipv) alts.push_back(b);
       return;
     end
-    alts.push_back(decide(d, t_gb, t_chg, t_eof));
+    alts.push_back(decide(d, t_gb, t_chg, t_eof, good));
   endfunction
 endclass

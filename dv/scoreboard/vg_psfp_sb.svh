@@ -174,9 +174,10 @@ class vg_psfp_sb;
   endfunction
 
   function int report();
-    $display("SCOREBOARD %s: expected %0d passed %0d discarded %0d (two fates %0d) yellow %0d IPV %0d unexpected %0d mismatched %0d order %0d missing %0d",
-             name, n_expected, n_matched, n_dropped, n_ambiguous, n_yellow, n_ipv,
-             n_unexpected, n_mismatch, n_order, n_missing);
+    $write("SCOREBOARD %s: expected %0d passed %0d discarded %0d (two fates %0d) ", name,
+           n_expected, n_matched, n_dropped, n_ambiguous);
+    $display("yellow %0d IPV %0d unexpected %0d mismatched %0d order %0d missing %0d", n_yellow,
+             n_ipv, n_unexpected, n_mismatch, n_order, n_missing);
     return n_unexpected + n_mismatch + n_order + n_missing;
   endfunction
 endclass

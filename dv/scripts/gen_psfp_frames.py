@@ -8,6 +8,7 @@ dv/scripts/gen_frames.py:
 zlib.crc32 of the octets. <kind> names the stream and the form of the frame:
     s<NN>_q_d<DEI>   802.1Q tag with the stream's VID and PCP, DEI 0 or 1
     s<NN>_p_d<DEI>   priority tag (VID 0) with the stream's PCP
+    s<NN>_s_d<DEI>   802.1ad S-tag (Ethertype 0x88A8) with the stream's VID and PCP
     s<NN>_u          untagged, the stream's DA and SA
     x<NN>_q_d<DEI>   a tagged frame of no stream (addresses and VIDs of no stream entry)
 Streams are chosen so that the two IEEE 802.1CB identification kinds tell them apart in
@@ -23,7 +24,7 @@ import random
 import zlib
 
 import scapy
-from scapy.layers.l2 import Dot1Q, Ether
+from scapy.layers.l2 import Dot1AD, Dot1Q, Ether
 from scapy.packet import Raw
 
 COMMAND = "python3 dv/scripts/gen_psfp_frames.py --out dv/tests/cases"
@@ -56,12 +57,16 @@ def streams(rng):
     return out
 
 
-def frame(rng, da, sa, size, vid=None, pcp=0, dei=0):
+def frame(rng, da, sa, size, vid=None, pcp=0, dei=0, stag=False):
     body = size - 4
     eth = Ether(dst=mac_str(da), src=mac_str(sa))
     if vid is None:
         eth.type = 0x88B5
         p = eth / Raw(bytes(rng.randrange(256) for _ in range(body - 14)))
+    elif stag:
+        eth.type = 0x88A8
+        p = (eth / Dot1AD(prio=pcp, id=dei, vlan=vid, type=0x88B5)
+             / Raw(bytes(rng.randrange(256) for _ in range(body - 18))))
     else:
         eth.type = 0x8100
         p = (eth / Dot1Q(prio=pcp, id=dei, vlan=vid, type=0x88B5)
@@ -80,6 +85,8 @@ def stream_set(rng):
             frames.append(("s%02d_q_d%d" % (n, dei), pcp, frame(rng, da, sa, size, vid, pcp, dei)))
         frames.append(("s%02d_p_d0" % n, pcp, frame(rng, da, sa, 128, 0, pcp, 0)))
         frames.append(("s%02d_p_d1" % n, pcp, frame(rng, da, sa, 300, 0, pcp, 1)))
+        frames.append(("s%02d_s_d%d" % (n, n % 2), pcp,
+                       frame(rng, da, sa, 200 + 50 * n, vid, pcp, n % 2, stag=True)))
         frames.append(("s%02d_u" % n, 0, frame(rng, da, sa, 64 + 37 * n)))
         frames.append(("s%02d_u" % n, 0, frame(rng, da, sa, 1518 - 11 * n)))
         if n % 4 == 0:
@@ -113,8 +120,9 @@ def main():
     rng = random.Random(20261219)
     os.makedirs(args.out, exist_ok=True)
     write(os.path.join(args.out, "psfp_stream_frames.hex"), "Stream frame set: %d streams "
-          "(DA, SA, VID, PCP) tagged with DEI 0 and 1, priority-tagged and untagged, 64..1518 "
-          "and 9216 octets with FCS, frames of no stream" % NSTREAMS, stream_set(rng))
+          "(DA, SA, VID, PCP) tagged (802.1Q, 802.1ad) with DEI 0 and 1, priority-tagged and "
+          "untagged, 64..1518 and 9216 octets with FCS, frames of no stream" % NSTREAMS,
+          stream_set(rng))
 
 
 if __name__ == "__main__":

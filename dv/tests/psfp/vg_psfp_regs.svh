@@ -40,12 +40,14 @@ class vg_psfp_regs;
   // bus "two edges after" (the bus of word 1 + 1), or three if the compare register and the
   // take of the entry are counted apart (the page names both: word 1 + 0), so either time is
   // allowed; the charge in e1 (eof + 1) sees the current interval of the bus of eof - 1; the
-  // meter time is taken in m0 (eof + 3; only differences of meter times matter).
+  // meter time read in m0 (eof + 3) is the sum of the bus's advances through its input
+  // register and its own register: the bus of eof + 1 (only differences of meter times
+  // matter; the PTP nanoseconds advance by 2 or 3 per cycle, so the cycle does).
   int sid_cycles = 1;
   int gate_a_cycles = 0;
   int gate_b_cycles = 1;
   int chg_cycles = -1;
-  int mtr_cycles = 3;
+  int mtr_cycles = 1;
   // A write command's entry is in place from the end of its register access cycle (the
   // request, answered two cycles later): visible from the request + 1; a frame read in h0 or
   // h1 within commit_window cycles of that may see either entry.
@@ -323,7 +325,7 @@ class vg_psfp_regs;
       t.fail($sformatf("gate %0d: CCT_VALID not set after the config change (status %08x)", g,
                        st));
     else if (cct != lo && cct != hi) begin
-      t.fail($sformatf("gate %0d: ConfigChangeTime %0d ns, expected %0d (or %0d) for a request at %0d",
+      t.fail($sformatf("gate %0d: ConfigChangeTime %0d ns, expected %0d (or %0d), request at %0d",
                        g, cct, lo, hi, t_req));
       cct = lo;
     end

@@ -128,6 +128,7 @@ class vg_psfp_test_base extends vg_rxp_test_base;
     bring_up(s25g_i);
     // Frames up to 9216 octets (with FCS) are good frames at the RX MAC.
     env.reg_write(16'h0014, 32'd9216);
+    pr.write_ctrl(1'b1, 3'd0);
     psb.status_mask = env.model.status_mask() & ~16'h1;
   endtask
 
@@ -264,6 +265,7 @@ class vg_psfp_test_base extends vg_rxp_test_base;
       longint t_chg;
       longint t_eof;
       longint c_hdr;
+      bit     good;
       mon.out.get(f);
       if (!predict_on) continue;
       rxm_frames++;
@@ -282,6 +284,8 @@ class vg_psfp_test_base extends vg_rxp_test_base;
                          f.seq, f.data.size(), w.id, w.data.size()));
         end
       end
+      // A frame with a bad FCS has no end decision (unit page); the RX MAC's status says so.
+      good = vg_crc::fcs_ok(f.data);
       c_hdr = f.cyc_w1 + pr.sid_cycles;
       t_ga = mon.time_at(f.cyc_w1 + pr.gate_a_cycles);
       t_hdr = mon.time_at(f.cyc_w1 + pr.gate_b_cycles);
@@ -298,19 +302,19 @@ class vg_psfp_test_base extends vg_rxp_test_base;
       if (commit_window > 0 && ops.size() > 0 && ops[0].cyc <= c_hdr + commit_window) begin
         vg_psfp_model::sid_t s_old[] = pm.sid;
         vg_psfp_model::flt_t f_old[] = pm.flt;
-        vg_psfp_model::res_t r_old = pm.decide(f.data, t_hdr, t_chg, t_eof);
+        vg_psfp_model::res_t r_old = pm.decide(f.data, t_hdr, t_chg, t_eof, good);
         vg_psfp_model::res_t r_new;
         pm.sid = s_old;
         pm.flt = f_old;
         apply_ops(c_hdr + commit_window);
-        r_new = pm.decide(f.data, t_hdr, t_chg, t_eof);
+        r_new = pm.decide(f.data, t_hdr, t_chg, t_eof, good);
         alts.push_back(r_old);
         if (r_new.pass != r_old.pass || r_new.ipv_valid != r_old.ipv_valid ||
             r_new.ipv != r_old.ipv || r_new.filter != r_old.filter)
           alts.push_back(r_new);
       end else begin
         apply_ops(c_hdr);
-        pm.decide_alts(f.data, t_ga, t_hdr, t_chg, t_eof, alts);
+        pm.decide_alts(f.data, t_ga, t_hdr, t_chg, t_eof, good, alts);
       end
       foreach (alts[k]) begin
         e.res.push_back(alts[k]);
@@ -354,13 +358,18 @@ class vg_psfp_test_base extends vg_rxp_test_base;
   endtask
 
   // The six counters of every filter against the fates the scoreboard resolved.
+  // match_sum: the design's MatchingFramesCount over all filters (last check_counters()).
+  longint match_sum = 0;
+
   task check_counters(string phase);
     longint v[6];
     int bad = 0;
+    match_sum = 0;
     string names[6] = '{"MatchingFrames", "PassingFrames", "NotPassingFrames", "PassingSDU",
                         "NotPassingSDU", "REDFrames"};
     for (int f = 0; f < n_flt; f++) begin
       pr.read_counters(f, v);
+      match_sum += v[0];
       for (int k = 0; k < 6; k++) begin
         if (v[k] != psb.cnt[f][k]) begin
           bad++;

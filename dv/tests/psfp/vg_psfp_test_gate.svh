@@ -100,7 +100,7 @@ class vg_psfp_test_gate extends vg_psfp_test_base;
     traffic(0, 24 * cyc_ns);
     psfp_drain();
     count_edges(0, t0);
-    $display("INFO  boundaries: %0d frames decided within one cycle of an open edge, %0d of a close edge",
+    $display("INFO  boundaries: frames decided within one cycle of an edge: open %0d, close %0d",
              near_open, near_close);
     if (near_open == 0 || near_close == 0)
       fail("boundaries: no frame decided within one cycle of an open or of a close edge");

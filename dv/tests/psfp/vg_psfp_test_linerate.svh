@@ -7,7 +7,7 @@
 // every frame must get its decision (the model's, per frame) and reach the host (no drop added
 // by the unit: classifier and host keep up), and the counters of every filter must equal the
 // model's. Prints METRIC psfp_linerate_util (host frames over frames sent) and
-// psfp_linerate_decisions (frames counted by the filters' MatchingFramesCount over frames sent).
+// psfp_linerate_decisions (the design's MatchingFramesCount of all filters over frames sent).
 class vg_psfp_test_linerate extends vg_psfp_test_base;
   int n_frames = 6000;
   bit [47:0] e_mac[];
@@ -72,14 +72,14 @@ class vg_psfp_test_linerate extends vg_psfp_test_base;
     psfp_drain();
     report_psfp("linerate");
     check_counters("linerate");
-    foreach (psb.cnt[f]) matched += psb.cnt[f][0];
+    matched = match_sum;
     $display("METRIC psfp_linerate_util %0.4f frames/frame", real'(host_frames) / real'(sent_n));
     $display("METRIC psfp_linerate_decisions %0.4f frames/frame", real'(matched) / real'(sent_n));
     if (host_frames != sent_n)
       fail($sformatf("linerate: %0d of %0d frames reached the host", host_frames, sent_n));
     if (matched != sent_n)
-      fail($sformatf("linerate: the model matched %0d of %0d frames to a filter", matched,
-                     sent_n));
+      fail($sformatf("linerate: the filters' MatchingFramesCount add up to %0d of %0d frames",
+                     matched, sent_n));
     if (lp.framer.gap_min < 9)
       fail($sformatf("linerate: partner gap %0d octets", lp.framer.gap_min));
     $display("INFO  linerate: partner gaps %0d..%0d octets, average %0.2f", lp.framer.gap_min,

@@ -30,7 +30,8 @@ class vg_psfp_test_meter extends vg_psfp_test_base;
     int k = 0;
     while (k < n_frames) begin
       int n = $urandom_range(24, 1);
-      for (int j = 0; j < n && k < n_frames; j++, k++) send_frame(fr(tag, $urandom_range(1518, 64)));
+      for (int j = 0; j < n && k < n_frames; j++, k++)
+        send_frame(fr(tag, $urandom_range(1518, 64)));
       while (!lp.framer.idle()) env.g_rxp.wait_cycles(16);
       #($urandom_range(6000) * 1ns);
     end

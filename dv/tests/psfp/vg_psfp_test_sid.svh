@@ -10,7 +10,8 @@
 // filter for priority 7, a filter with a maximum SDU size. Gates only in their admin state:
 // open, closed, open with an IPV. Rounds "random": random tables of every size (both kinds,
 // every tagged mode, shared handles, wildcards, maximum SDU sizes, gates open or closed with
-// and without IPV). In every round every frame of the set is sent in random order; each host
+// and without IPV, no gate; DEF_PRIO random). In every round every frame of the set and ten
+// copies with a bad FCS (no end decision, no counter) are sent in random order; each host
 // frame is checked against the model (passed or discarded, class by PCP map or IPV), and every
 // filter's six counters (window 0xD000) against the model's fates.
 class vg_psfp_test_sid extends vg_psfp_test_base;
@@ -102,18 +103,27 @@ class vg_psfp_test_sid extends vg_psfp_test_base;
     end
     for (int f = 0; f < n_flt; f++) begin
       int sdu = ($urandom_range(3) == 0) ? $urandom_range(1600, 100) : 0;
-      pr.write_filter(f, $urandom_range(4) != 0, $urandom_range(6) == 0, $urandom_range(n_sid / 2),
-                      $urandom_range(2) != 0, 3'($urandom), $urandom_range(n_gates - 1), sdu,
-                      1'b0, 0, 1'b0);
+      pr.write_filter(f, $urandom_range(4) != 0, $urandom_range(6) == 0,
+                      $urandom_range(n_sid / 2), $urandom_range(2) != 0, 3'($urandom),
+                      int'($urandom_range(n_gates)) - 1, sdu, 1'b0, 0, 1'b0);
     end
     for (int g = 0; g < n_gates; g++)
       pr.write_gate_admin(g, 1'b0, $urandom_range(3) != 0, $urandom_range(1), 3'($urandom), 1'b0,
                           1'b0);
   endtask
 
+  // Every frame of the set (the sensor port: up to 1,522 octets, its buffer's frame limit is
+  // below 9,216) and ten copies of set frames with a bad FCS (start decision only: no counter),
+  // in random order.
   task send_set(string phase);
     vg_frame order[$];
     foreach (set_f[i]) if (gateway || set_f[i].data.size() <= 1522) order.push_back(set_f[i]);
+    for (int k = 0; k < 10; k++) begin
+      vg_frame b = new();
+      b.data = order[$urandom_range(order.size() - 1)].data;
+      b.data[b.data.size()-1] ^= 8'h01;
+      order.push_back(b);
+    end
     order.shuffle();
     clear_psfp_counters();
     foreach (order[i]) begin
@@ -138,6 +148,7 @@ class vg_psfp_test_sid extends vg_psfp_test_base;
     directed_tables();
     send_set("directed");
     for (int r = 0; r < rounds; r++) begin
+      pr.write_ctrl(1'b1, 3'($urandom));
       random_tables();
       send_set($sformatf("random %0d", r));
     end
