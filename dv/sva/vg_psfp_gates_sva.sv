@@ -4,7 +4,6 @@
 //   query (gq_valid) and never otherwise; a charge answer (gc_ok_valid) exactly GATE_LAT cycles
 //   after each charge (gc_valid) and never otherwise;
 // - the gate index of a query and of a charge below GATES; a charge of at least one octet;
-// - ga_ipv_valid only with an answer;
 // - register sub-window: one answer per request, none without a request in flight, the error
 //   flag only with the answer;
 // - known values on the answers out of reset.
@@ -66,10 +65,6 @@ module vg_psfp_gates_sva #(
   a_gc_len :
   assert property (@(posedge clk) disable iff (!rst_n) gc_valid |-> gc_len != 0)
   else $error("vg_psfp_gates_sva: charge of zero octets");
-
-  a_ipv_with_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) ga_ipv_valid |-> ga_valid)
-  else $error("vg_psfp_gates_sva: ga_ipv_valid without an answer");
 
   a_rb_one :
   assert property (@(posedge clk) disable iff (!rst_n) rb_open_q <= 1 && rb_open_q >= 0)

@@ -364,9 +364,9 @@ class vg_psfp_test_base extends vg_rxp_test_base;
   task check_counters(string phase);
     longint v[6];
     int bad = 0;
-    match_sum = 0;
     string names[6] = '{"MatchingFrames", "PassingFrames", "NotPassingFrames", "PassingSDU",
                         "NotPassingSDU", "REDFrames"};
+    match_sum = 0;
     for (int f = 0; f < n_flt; f++) begin
       pr.read_counters(f, v);
       match_sum += v[0];
