@@ -267,15 +267,25 @@ class vg_psfp_model;
   // m * 2^-s octets per ns, 1 octet/ns = 8 Gb/s), rounded to the nearest mantissa.
   static function void rate_reg(longint bps, output int m, output int sh);
     real r = real'(bps) / 8.0e9;
-    sh = 31;
-    while (sh > 0 && r * (2.0 ** sh) >= 65535.5) sh--;
-    m = int'(r * (2.0 ** sh) + 0.5);
+    real p = 1.0;
+    real p_best = 1.0;
+    sh = 0;
+    for (int k = 0; k <= 31; k++) begin
+      if (r * p < 65535.5) begin
+        sh = k;
+        p_best = p;
+      end
+      p = p * 2.0;
+    end
+    m = int'(r * p_best + 0.5);
     if (m > 65535) m = 65535;
   endfunction
 
   // The rate in bit/s of a register value.
   static function real rate_bps(int m, int sh);
-    return real'(m) * 8.0e9 / (2.0 ** sh);
+    real p = 1.0;
+    for (int k = 0; k < sh; k++) p = p * 2.0;
+    return real'(m) * 8.0e9 / p;
   endfunction
 
   // A meter write command at PTP time t: the entry, both buckets full, last time t,

@@ -266,9 +266,9 @@ class vg_psfp_regs;
   task write_gate_list(int g, vg_psfp_model::gce_t l[$], longint base, longint cycle,
                        longint ext);
     vg_psfp_op o = new();
-    longint sec = base / 1_000_000_000;
+    longint sec = base / 64'd1_000_000_000;
     t.env.reg_write(gate_reg(g, PSG_ADMIN_LEN), 32'(l.size()));
-    t.env.reg_write(gate_reg(g, PSG_ADMIN_BASE_NS), 32'(base % 1_000_000_000));
+    t.env.reg_write(gate_reg(g, PSG_ADMIN_BASE_NS), 32'(base % 64'd1_000_000_000));
     t.env.reg_write(gate_reg(g, PSG_ADMIN_BASE_S_LO), sec[31:0]);
     t.env.reg_write(gate_reg(g, PSG_ADMIN_BASE_S_HI), {16'h0, sec[47:32]});
     t.env.reg_write(gate_reg(g, PSG_ADMIN_CYCLE), 32'(cycle));
@@ -318,7 +318,7 @@ class vg_psfp_regs;
     t.env.reg_read(gate_reg(g, PSG_CCT_NS), ns);
     t.env.reg_read(gate_reg(g, PSG_CCT_S_LO), slo);
     t.env.reg_read(gate_reg(g, PSG_CCT_S_HI), shi);
-    cct = longint'({shi[15:0], slo}) * 1_000_000_000 + longint'(ns[29:0]);
+    cct = longint'({shi[15:0], slo}) * 64'd1_000_000_000 + longint'(ns[29:0]);
     lo = vg_psfp_model::cct_of(adm_base[g], adm_cycle[g], t_req + LEAD_NS);
     hi = vg_psfp_model::cct_of(adm_base[g], adm_cycle[g], t_req + LEAD_NS + res_slack_ns);
     if (!st[21] && st[20])

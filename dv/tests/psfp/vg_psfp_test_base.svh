@@ -110,6 +110,8 @@ class vg_psfp_test_base extends vg_rxp_test_base;
     n_gcl = gateway ? VG_GW_PSFP_GCL_ENTRIES : VG_SP_PSFP_GCL_ENTRIES;
     n_mtr = gateway ? VG_GW_PSFP_METERS : VG_SP_PSFP_METERS;
     pm = new(n_sid, n_flt, n_gates, n_gcl, n_mtr);
+    // +MAX_PRINT=<n>: print more error lines (all are counted whatever it is).
+    void'($value$plusargs("MAX_PRINT=%d", vg_report::max_print));
     psb = new({name, "_psfp_sb"}, n_flt);
     pr = new(this);
   endfunction

@@ -39,7 +39,8 @@ class vg_psfp_test_linerate extends vg_psfp_test_base;
       pr.write_filter(f, 1'b1, 1'b0, f % n_sid, 1'b1, 0, f % n_gates, 1522, 1'b1, f % n_mtr,
                       1'b0);
     for (int m = 0; m < n_mtr; m++)
-      pr.write_meter(m, 30_000_000_000, 20_000, 1_000_000_000, 10_000, 1'b0, 1'b0, 1'b0, 1'b0);
+      pr.write_meter(m, 64'd30_000_000_000, 20_000, 64'd1_000_000_000, 10_000, 1'b0, 1'b0,
+                     1'b0, 1'b0);
     for (int g = 0; g < n_gates; g++) begin
       vg_psfp_model::gce_t l[$];
       longint cyc = 0;

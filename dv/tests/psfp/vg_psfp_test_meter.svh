@@ -40,10 +40,12 @@ class vg_psfp_test_meter extends vg_psfp_test_base;
     check_counters(phase);
   endtask
 
+  // Rates in Mb/s.
   task phase(string name, longint cir, longint cbs, longint eir, longint ebs, bit cf, bit aware,
              bit dy, bit mafr, bit tag = 1'b1);
     clear_psfp_counters();
-    pr.write_meter(0, cir / rate_div, cbs, eir / rate_div, ebs, cf, aware, dy, mafr);
+    pr.write_meter(0, cir * 1_000_000 / rate_div, cbs, eir * 1_000_000 / rate_div, ebs, cf,
+                   aware, dy, mafr);
     bursts(name, tag);
   endtask
 
@@ -54,13 +56,13 @@ class vg_psfp_test_meter extends vg_psfp_test_base;
     env.reg_write(16'h9000, 32'h5);  // PROMISC, BCAST_EN
     pr.write_sid(0, 1'b1, vg_psfp_model::SID_NULL, DA0, vg_psfp_model::TAG_ALL, 0, 0);
     pr.write_filter(0, 1'b1, 1'b0, 0, 1'b1, 0, -1, 0, 1'b1, 0, 1'b0);
-    phase("blind_cir", 5_000_000_000, 6_000, 0, 0, 1'b0, 1'b0, 1'b0, 1'b0);
-    phase("blind", 3_000_000_000, 4_000, 2_000_000_000, 3_000, 1'b0, 1'b0, 1'b0, 1'b0);
-    phase("coupled", 3_000_000_000, 3_000, 200_000_000, 6_000, 1'b1, 1'b0, 1'b0, 1'b0);
-    phase("aware", 3_000_000_000, 4_000, 2_000_000_000, 3_000, 1'b0, 1'b1, 1'b0, 1'b0);
-    phase("aware_coupled", 3_000_000_000, 3_000, 500_000_000, 5_000, 1'b1, 1'b1, 1'b0, 1'b0);
-    phase("drop_yellow", 3_000_000_000, 4_000, 2_000_000_000, 3_000, 1'b0, 1'b0, 1'b1, 1'b0);
-    phase("mark_red", 4_000_000_000, 8_000, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
+    phase("blind_cir", 5000, 6_000, 0, 0, 1'b0, 1'b0, 1'b0, 1'b0);
+    phase("blind", 3000, 4_000, 2000, 3_000, 1'b0, 1'b0, 1'b0, 1'b0);
+    phase("coupled", 3000, 3_000, 200, 6_000, 1'b1, 1'b0, 1'b0, 1'b0);
+    phase("aware", 3000, 4_000, 2000, 3_000, 1'b0, 1'b1, 1'b0, 1'b0);
+    phase("aware_coupled", 3000, 3_000, 500, 5_000, 1'b1, 1'b1, 1'b0, 1'b0);
+    phase("drop_yellow", 3000, 4_000, 2000, 3_000, 1'b0, 1'b0, 1'b1, 1'b0);
+    phase("mark_red", 4000, 8_000, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
     pr.expect_mark_red(0, 1'b1, "mark_red");
     pr.clear_mark_red(0);
     pr.expect_mark_red(0, 1'b0, "mark_red, after the clear");
@@ -68,7 +70,7 @@ class vg_psfp_test_meter extends vg_psfp_test_base;
     n_frames = 40;
     bursts("mark_red, after the clear");
     n_frames = 400;
-    phase("untagged", 3_000_000_000, 4_000, 2_000_000_000, 3_000, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
+    phase("untagged", 3000, 4_000, 2000, 3_000, 1'b0, 1'b1, 1'b0, 1'b0, 1'b0);
     check_irq("meters");
   endtask
 endclass

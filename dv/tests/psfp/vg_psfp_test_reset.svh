@@ -28,7 +28,7 @@ class vg_psfp_test_reset extends vg_psfp_test_base;
     pr.write_filter(0, 1'b1, 1'b0, 0, 1'b1, 0, -1, 0, 1'b1, 0, 1'b0);
     pr.write_filter(1, 1'b1, 1'b0, 1, 1'b1, 0, -1, 1000, 1'b0, 0, 1'b1);
     pr.write_filter(2, 1'b1, 1'b0, 2, 1'b1, 0, -1, 0, 1'b0, 0, 1'b0);
-    pr.write_meter(0, 2_000_000_000, 3_000, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
+    pr.write_meter(0, 64'd2_000_000_000, 3_000, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
   endtask
 
   task write_stream(int i);
@@ -114,7 +114,7 @@ class vg_psfp_test_reset extends vg_psfp_test_base;
     env.reg_expect(pr.PSFP_CTRL, 32'h1, 32'hffff_ffff, "PSFP_CTRL kept through the soft reset");
     pr.expect_sid(1, pm.sid[1], "after the soft reset");
     check_counters("after the soft reset, no traffic");
-    pr.write_meter(0, 2_000_000_000, 3_000, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
+    pr.write_meter(0, 64'd2_000_000_000, 3_000, 0, 0, 1'b0, 1'b0, 1'b0, 1'b1);
     traffic(80);
     psfp_drain();
     report_psfp("after the soft reset");

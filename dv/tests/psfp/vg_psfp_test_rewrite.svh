@@ -6,9 +6,9 @@
 // between (gate 0 open with IPV 3, no limit) and (gate 1 open with IPV 6, maximum SDU 300), so
 // that a mixture shows as a class or discard neither entry gives; filter 1 (handle 1, gate 2
 // open with IPV 1) stays. Frames of no stream pass with the class of their PCP. No meter; a
-// rewrite every 3 to 9 us, 60 rewrites. A frame decided within the unit page's commit window of a commit may see the
-// old or the new entry, never a mixture (unit page, "Register conventions"); every other frame
-// the entry in effect. Every host frame against the model, then the counters.
+// rewrite every 3 to 9 us, 60 rewrites. A frame decided within the unit page's commit window
+// of a commit may see the old or the new entry, never a mixture (unit page, "Register
+// conventions"); every other frame the entry in effect. Every host frame against the model, then the counters.
 class vg_psfp_test_rewrite extends vg_psfp_test_base;
   localparam bit [47:0] DA_A = 48'h02_11_22_33_99_0a;
   localparam bit [47:0] DA_B = 48'h02_11_22_33_99_0b;
