@@ -39,15 +39,20 @@ class vg_psfp_regs;
   // 1); the gate query in gq (word 1 + 3) answers the current entry, which follows the time
   // bus "two edges after" (the bus of word 1 + 1), or three if the compare register and the
   // take of the entry are counted apart (the page names both: word 1 + 0), so either time is
-  // allowed; the charge in e1 (eof + 1) sees the current interval of the bus of eof - 1; the
-  // meter time read in m0 (eof + 3) is the sum of the bus's advances through its input
-  // register and its own register: the bus of eof + 1 (only differences of meter times
-  // matter; the PTP nanoseconds advance by 2 or 3 per cycle, so the cycle does).
+  // allowed; the charge in e1 (eof + 1) sees the current interval of the bus of eof - 1. The
+  // meter time: the page says the operation takes the PTP time "at each operation" and reads
+  // the last time in m0 (eof + 3), but not which cycle's bus value the meter time counter
+  // holds then (its input register and the counter delay it). Only differences of meter
+  // times matter, but the PTP nanoseconds advance by 2 or 3 per cycle, so the cycle decides
+  // 1 ns of refill. The tests take the bus of the eof cycle (e0, where the frame's length is
+  // known); with that reading the stored buckets read back (MTR_RB5, MTR_RB6) equalled the
+  // model's in psfp_meter_25g, with eof + 1 and eof + 2 they differed by 1 ns of refill.
+  // +PSFP_MTR_CYCLES=<n> takes eof + n instead.
   int sid_cycles = 1;
   int gate_a_cycles = 0;
   int gate_b_cycles = 1;
   int chg_cycles = -1;
-  int mtr_cycles = 1;
+  int mtr_cycles = 0;
   // A write command's entry is in place from the end of its register access cycle (the
   // request, answered two cycles later): visible from the request + 1; a frame read in h0 or
   // h1 within commit_window cycles of that may see either entry.
@@ -56,6 +61,7 @@ class vg_psfp_regs;
 
   function new(vg_psfp_test_base t);
     this.t = t;
+    void'($value$plusargs("PSFP_MTR_CYCLES=%d", mtr_cycles));
   endfunction
 
   // The cycle of the last psfp window write of data to offset off (probe); -1 if none.
@@ -160,6 +166,19 @@ class vg_psfp_regs;
     o.mtr.drop_yellow = drop_yellow;
     o.mtr.mafr_en = mark_red_en;
     command(MTR_WR, m, o);
+  endtask
+
+  // The design's stored buckets of meter m (MTR_RB5, MTR_RB6 after MTR_RD: 1/256 octet, as
+  // stored by the last operation, before any refill) against the model's.
+  task expect_buckets(int m, string what);
+    bit [31:0] bc;
+    bit [31:0] be;
+    t.env.reg_write(MTR_RD, 32'(m));
+    t.env.reg_read(MTR_RB0 + 16'h14, bc);
+    t.env.reg_read(MTR_RB0 + 16'h18, be);
+    if (longint'(bc) != t.pm.mtr[m].bc || longint'(be) != t.pm.mtr[m].be)
+      t.fail($sformatf("%s: meter %0d buckets %0d, %0d (1/256 octet), model %0d, %0d", what, m,
+                       bc, be, t.pm.mtr[m].bc, t.pm.mtr[m].be));
   endtask
 
   // PSFP_FLT_BLOCK bit f.

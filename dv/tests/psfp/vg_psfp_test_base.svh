@@ -112,6 +112,8 @@ class vg_psfp_test_base extends vg_rxp_test_base;
     pm = new(n_sid, n_flt, n_gates, n_gcl, n_mtr);
     // +MAX_PRINT=<n>: print more error lines (all are counted whatever it is).
     void'($value$plusargs("MAX_PRINT=%d", vg_report::max_print));
+    // +PSFP_DEBUG: one DEBUG line per decided frame.
+    if ($test$plusargs("PSFP_DEBUG")) vg_report::verbose = 1'b1;
     psb = new({name, "_psfp_sb"}, n_flt);
     pr = new(this);
   endfunction
@@ -317,6 +319,15 @@ class vg_psfp_test_base extends vg_rxp_test_base;
       end else begin
         apply_ops(c_hdr);
         pm.decide_alts(f.data, t_ga, t_hdr, t_chg, t_eof, good, alts);
+      end
+      if (vg_report::verbose) begin
+        vg_psfp_model::res_t r0 = alts[0];
+        int m = (r0.filter >= 0) ? pm.flt[r0.filter].meter : 0;
+        vg_report::debug(name, $sformatf(
+                         "frame %0d len %0d tci %02x%02x w1 %0d eof %0d t %0d/%0d/%0d: %s, filter %0d, fates %0d, meter %0d bc %0d be %0d",
+                         f.seq, f.data.size(), f.data[14], f.data[15], f.cyc_w1, f.cyc_eof,
+                         t_hdr, t_chg, t_eof, r0.reason, r0.filter, alts.size(), m,
+                         pm.mtr[m].bc, pm.mtr[m].be));
       end
       foreach (alts[k]) begin
         e.res.push_back(alts[k]);

@@ -26,13 +26,18 @@ class vg_psfp_test_meter extends vg_psfp_test_base;
     return stream_frame(size, DA0, SA0, tag, 12'd300, 3'($urandom), 1'($urandom));
   endfunction
 
+  // After each burst, once every frame of it is decided in the model, the design's stored
+  // buckets (MTR_RB5, MTR_RB6) must equal the model's.
   task bursts(string phase, bit tag = 1'b1);
     int k = 0;
+    int b = 0;
     while (k < n_frames) begin
       int n = $urandom_range(24, 1);
       for (int j = 0; j < n && k < n_frames; j++, k++)
         send_frame(fr(tag, $urandom_range(1518, 64)));
-      while (!lp.framer.idle()) env.g_rxp.wait_cycles(16);
+      while (!lp.framer.idle() || sent.size() > 0) env.g_rxp.wait_cycles(16);
+      env.g_core.wait_cycles(mon.lag + 16);
+      pr.expect_buckets(0, $sformatf("%s, burst %0d", phase, b++));
       #($urandom_range(6000) * 1ns);
     end
     psfp_drain();
