@@ -700,22 +700,41 @@ class vg_psfp_model;
 
   // Both fates of a frame whose gate query may see the gate as at any time from t_ga to t_gb
   // (the unit page's timing of the gate state, see the test base), when the gate's state or
-  // IPV changes in between (one fate otherwise). Both are decided on the model's state, so the
-  // boundary tests keep the gate's closed-state enables, octet limits and meters off there.
+  // IPV changes in between (one fate otherwise). Without a meter both are decided on the
+  // model's state (the boundary tests keep the closed-state enables and octet limits off
+  // there); with a meter only an IPV change is taken both ways (the meter operation is the
+  // same), a state change with a meter gets the fate of t_gb alone.
   function void decide_alts(const ref byte unsigned d[], input longint t_ga, input longint t_gb,
                             input longint t_chg, input longint t_eof, input bit good,
                             ref res_t alts[$]);
     int f;
+    int g;
     alts.delete();
     f = filter_of(identify(d), frame_prio(d));
-    if (f >= 0 && !flt[f].blocked && flt[f].gate_en && gate[flt[f].gate].enabled &&
-        !flt[f].meter_en && gate_change_between(flt[f].gate, t_ga, t_gb)) begin
+    if (f < 0 || flt[f].blocked || !flt[f].gate_en || !gate[flt[f].gate].enabled ||
+        !gate_change_between(flt[f].gate, t_ga, t_gb)) begin
+      alts.push_back(decide(d, t_gb, t_chg, t_eof, good));
+      return;
+    end
+    g = flt[f].gate;
+    if (!flt[f].meter_en) begin
       res_t a = decide(d, t_ga, t_chg, t_eof, good);
       res_t b = decide(d, t_gb, t_chg, t_eof, good);
       alts.push_back(a);
       if (a.pass != b.pass || a.ipv_valid != b.ipv_valid || a.ipv != b.ipv) alts.push_back(b);
-      return;
+    end else begin
+      int wa = gwin_at(g, t_ga);
+      int wb = gwin_at(g, t_gb);
+      res_t b = decide(d, t_gb, t_chg, t_eof, good);
+      alts.push_back(b);
+      if (wa >= 0 && wb >= 0 && gtl[g][wa].open == gtl[g][wb].open && b.ipv_valid ==
+          gtl[g][wb].ipv_valid && (gtl[g][wa].ipv_valid != gtl[g][wb].ipv_valid ||
+                                   gtl[g][wa].ipv != gtl[g][wb].ipv)) begin
+        res_t a = b;
+        a.ipv_valid = gtl[g][wa].ipv_valid;
+        a.ipv = gtl[g][wa].ipv;
+        alts.push_back(a);
+      end
     end
-    alts.push_back(decide(d, t_gb, t_chg, t_eof, good));
   endfunction
 endclass

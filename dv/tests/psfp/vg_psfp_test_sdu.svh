@@ -6,9 +6,11 @@
 // 1), every later frame of the filter is discarded, whatever its size; software clears the
 // state and frames pass again. Filter 2 (gateway: limit 9,000 with 9,216-octet frames; sensor:
 // 1,200 with 1,518): blocking by a jumbo frame. Filter 3 to a gate that is closed in all of its
-// list, with GateClosedDueToInvalidRxEnable: an oversize frame is discarded by the maximum SDU
-// size step, before the gate (IEEE 802.1Q order), so it counts as NotPassingSDU and does not
-// close the gate; the next small frame does (cause 24).
+// list, with GateClosedDueToInvalidRxEnable: an oversize frame counts as NotPassingSDU (the SDU
+// step comes first in the counters), but the unit page queries the gate at the start, before
+// the length is known, and a query answered closed sets CLOSED_INV_RX (cause 24): the gate is
+// closed after it. (In the order of IEEE 802.1Q the frame would be discarded by the maximum
+// SDU size filter and never reach the gate.) The next small frame is discarded by the gate.
 class vg_psfp_test_sdu extends vg_psfp_test_base;
   localparam bit [47:0] DA0 = 48'h02_11_22_33_66_01;
   localparam bit [47:0] SA0 = 48'h02_aa_bb_cc_dd_03;
@@ -93,7 +95,7 @@ class vg_psfp_test_sdu extends vg_psfp_test_base;
     env.g_core.wait_cycles(8000);
     send_frame(fr(3, len_of_sdu(800) + 100));
     psfp_drain();
-    pr.expect_gate_closed(1, 1'b0, 1'b0, "an oversize frame at a closed gate");
+    pr.expect_gate_closed(1, 1'b1, 1'b0, "an oversize frame at a closed gate");
     check_irq("an oversize frame at a closed gate");
     send_frame(fr(3, 200));
     psfp_drain();
