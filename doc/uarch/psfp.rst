@@ -239,7 +239,13 @@ uses (ConfigChangeTime and restart), taken by the lowest gate with a request whe
 117 cycles per resolution at most: resolutions are rare (a register write, a time step) and
 never on a frame path, and ``N`` is taken when the resolution starts, so waiting in the queue
 does not make the result late. The selector keeps its two (ConfigChangeTime in the list config
-and restart in the cycle timer), which may run in the same cycle.
+and restart in the cycle timer): one ``GCL_CTRL`` write that sets ``GATE_ENABLE`` and
+``CONFIG_CHANGE`` with a valid operational list starts both in the same cycle, and a shared one
+would delay the restart's start time by a resolution (117 cycles) in that case, a change of the
+selector's behaviour that its tests do not cover; the selector and the gates are also in
+different clock domains (``clk_core_aon`` and the classifier's gated clock), so one resolver for
+both units would need a crossing. Sharing between the two units is therefore the module, not
+the instance.
 
 Query and charge (``VG_PSFP_GATE_LAT`` cycles, a register per cycle):
 

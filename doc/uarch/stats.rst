@@ -16,6 +16,8 @@ Structure
    TX sources (txq, txmm, txfr, tsu) --> source FIFOs --> TX decoder --> mask FIFO A --> emitter A --> RMW pipe A (live, snapshot)
                                                                     \--> mask FIFO B --> emitter B --> RMW pipe B (live, snapshot)
    RX sources (rxm, rxm_mm, rxc)     --> source FIFOs --> RX decoder --> (the same)
+   psfp record (psf_st_*)            --> source FIFO  --> PSF decoder --> mask FIFO --> emitter --> RMW pipe PSF0 (filters 0..15)
+                                                                    \--> mask FIFO --> emitter --> RMW pipe PSF1 (filters 16..31, gateway)
 
 Each direction (``vg_stats_dir``) has one small FIFO per source (``vg_sync_fifo``), a decoder
 that takes one event per cycle and turns it into two update masks, one per counter pipe, and

@@ -2,8 +2,8 @@
 //
 // Function: NSRC source FIFOs take the event records, each tagged with the arrival epoch; the
 // decoder serves one event per cycle (lowest source first) whose tag is its own epoch and
-// pushes the update masks of pipe A and pipe B; two emitters and two read-modify-write pipes
-// count them. Epochs: the decoder moves to the arrival epoch once no source head holds an
+// pushes the update masks of pipe A and pipe B; two counter pipes (vg_stats_pipe) count
+// them. Epochs: the decoder moves to the arrival epoch once no source head holds an
 // event of its old epoch; each pipe moves once the decoder has and its mask FIFO holds no old
 // mask. So every event that arrived before a snapshot command is issued before its pipe's
 // snapshot instant, and every later one after it.
@@ -166,22 +166,10 @@ module vg_stats_dir #(
   // ---------------------------------------------------------------------------------------
   // Two counter pipes
   // ---------------------------------------------------------------------------------------
-  reg         ep_a_q;
-  reg         ep_b_q;
-  wire        other_a_w;
-  wire        other_b_w;
-  wire        empty_a_w;
-  wire        empty_b_w;
-  wire        upd_valid_a_w;
-  wire        upd_ready_a_w;
-  wire [ 6:0] upd_idx_a_w;
-  wire [13:0] upd_add_a_w;
-  wire        upd_valid_b_w;
-  wire        upd_ready_b_w;
-  wire [ 6:0] upd_idx_b_w;
-  wire [13:0] upd_add_b_w;
-  wire        copy_busy_a_w;
-  wire        copy_busy_b_w;
+  wire        snap_busy_a_w;
+  wire        snap_busy_b_w;
+  wire        quiet_a_w;
+  wire        quiet_b_w;
   wire        clr_busy_a_w;
   wire        clr_busy_b_w;
   wire        init_busy_a_w;
@@ -191,120 +179,72 @@ module vg_stats_dir #(
   wire [63:0] rdata_a_w;
   wire [63:0] rdata_b_w;
 
-  vg_stats_emit #(
+  vg_stats_pipe #(
     .MW      (32),
     .DEPTH   (VG_SST_MSK_DEPTH),
-    .LEN_MASK(LEN_A)
-  ) u_emit_a (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push      (dec_take_w && mask_a_w != 32'd0),
-    .push_tag  (dec_epoch_q),
-    .push_len  (sel_rec_w[40:27]),
-    .push_mask (mask_a_w),
-    .push_base (7'd0),
-    .full      (full_a_w),
-    .epoch     (ep_a_q),
-    .head_other(other_a_w),
-    .empty     (empty_a_w),
-    .upd_valid (upd_valid_a_w),
-    .upd_ready (upd_ready_a_w),
-    .upd_idx   (upd_idx_a_w),
-    .upd_add   (upd_add_a_w)
-  );
-
-  vg_stats_emit #(
-    .MW      (64),
-    .DEPTH   (VG_SST_MSK_DEPTH),
-    .LEN_MASK(LEN_B)
-  ) u_emit_b (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push      (dec_take_w && mask_b_w != 64'd0),
-    .push_tag  (dec_epoch_q),
-    .push_len  (sel_rec_w[40:27]),
-    .push_mask (mask_b_w),
-    .push_base (7'd0),
-    .full      (full_b_w),
-    .epoch     (ep_b_q),
-    .head_other(other_b_w),
-    .empty     (empty_b_w),
-    .upd_valid (upd_valid_b_w),
-    .upd_ready (upd_ready_b_w),
-    .upd_idx   (upd_idx_b_w),
-    .upd_add   (upd_add_b_w)
-  );
-
-  // A pipe moves to the decoder's epoch once its mask FIFO holds no mask of its old epoch
-  // (empty, or the head is of the new one: the FIFO is in order).
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ep_a_q <= 1'b0;
-      ep_b_q <= 1'b0;
-    end else begin
-      if (ep_a_q != dec_epoch_q && (empty_a_w || other_a_w)) begin
-        ep_a_q <= dec_epoch_q;
-      end
-      if (ep_b_q != dec_epoch_q && (empty_b_w || other_b_w)) begin
-        ep_b_q <= dec_epoch_q;
-      end
-    end
-  end
-
-  vg_stats_rmw #(
-    .SLOTS(SLOTS_A)
-  ) u_rmw_a (
+    .LEN_MASK(LEN_A),
+    .HAS_BASE(0),
+    .SLOTS   (SLOTS_A)
+  ) u_pipe_a (
     .clk      (clk),
     .rst_n    (rst_n),
-    .upd_valid(upd_valid_a_w),
-    .upd_ready(upd_ready_a_w),
-    .upd_idx  (upd_idx_a_w),
-    .upd_add  (upd_add_a_w),
+    .push     (dec_take_w && mask_a_w != 32'd0),
+    .dec_epoch(dec_epoch_q),
+    .push_len (sel_rec_w[40:27]),
+    .push_mask(mask_a_w),
+    .push_base(7'd0),
+    .full     (full_a_w),
+    .arr_epoch(arr_epoch),
+    .clr_start(clr_start),
+    .snap_busy(snap_busy_a_w),
+    .clr_busy (clr_busy_a_w),
+    .init_busy(init_busy_a_w),
+    .quiet    (quiet_a_w),
     .sw_req   (sw_req_a),
     .sw_kind  (sw_kind),
     .sw_idx   (sw_idx),
     .sw_wdata (sw_wdata),
     .sw_cor   (sw_cor),
     .sw_ack   (ack_a_w),
-    .sw_rdata (rdata_a_w),
-    .epoch    (ep_a_q),
-    .clr_start(clr_start),
-    .copy_busy(copy_busy_a_w),
-    .clr_busy (clr_busy_a_w),
-    .init_busy(init_busy_a_w)
+    .sw_rdata (rdata_a_w)
   );
 
-  vg_stats_rmw #(
-    .SLOTS(SLOTS_B)
-  ) u_rmw_b (
+  vg_stats_pipe #(
+    .MW      (64),
+    .DEPTH   (VG_SST_MSK_DEPTH),
+    .LEN_MASK(LEN_B),
+    .HAS_BASE(0),
+    .SLOTS   (SLOTS_B)
+  ) u_pipe_b (
     .clk      (clk),
     .rst_n    (rst_n),
-    .upd_valid(upd_valid_b_w),
-    .upd_ready(upd_ready_b_w),
-    .upd_idx  (upd_idx_b_w),
-    .upd_add  (upd_add_b_w),
+    .push     (dec_take_w && mask_b_w != 64'd0),
+    .dec_epoch(dec_epoch_q),
+    .push_len (sel_rec_w[40:27]),
+    .push_mask(mask_b_w),
+    .push_base(7'd0),
+    .full     (full_b_w),
+    .arr_epoch(arr_epoch),
+    .clr_start(clr_start),
+    .snap_busy(snap_busy_b_w),
+    .clr_busy (clr_busy_b_w),
+    .init_busy(init_busy_b_w),
+    .quiet    (quiet_b_w),
     .sw_req   (sw_req_b),
     .sw_kind  (sw_kind),
     .sw_idx   (sw_idx),
     .sw_wdata (sw_wdata),
     .sw_cor   (sw_cor),
     .sw_ack   (ack_b_w),
-    .sw_rdata (rdata_b_w),
-    .epoch    (ep_b_q),
-    .clr_start(clr_start),
-    .copy_busy(copy_busy_b_w),
-    .clr_busy (clr_busy_b_w),
-    .init_busy(init_busy_b_w)
+    .sw_rdata (rdata_b_w)
   );
 
   assign sw_ack    = ack_a_w || ack_b_w;
   assign sw_rdata  = ack_b_w ? rdata_b_w : rdata_a_w;
-  assign snap_busy = (arr_epoch != dec_epoch_q) || (ep_a_q != arr_epoch) ||
-                     (ep_b_q != arr_epoch) || copy_busy_a_w || copy_busy_b_w;
+  assign snap_busy = (arr_epoch != dec_epoch_q) || snap_busy_a_w || snap_busy_b_w;
   assign clr_busy  = clr_busy_a_w || clr_busy_b_w;
   assign init_busy = init_busy_a_w || init_busy_b_w;
-  assign quiet     = (&empty_w) && empty_a_w && empty_b_w && !upd_valid_a_w && !upd_valid_b_w &&
-      !snap_busy && !clr_busy;
+  assign quiet     = (&empty_w) && quiet_a_w && quiet_b_w && !snap_busy && !clr_busy;
 
   wire unused_w;
   assign unused_w = &{1'b0, level_w};

@@ -4,8 +4,9 @@
 // arrival epoch; the decoder serves one record per cycle of its own epoch and pushes one 8-slot
 // mask (slot k: counter k of the filter, doc/uarch/stats.rst "Per stream filter counters") with
 // the filter's counter base into the emitter of the filter's pipe (filters 0..15: pipe 0,
-// 16..31: pipe 1); each pipe is an emitter and a read-modify-write pipeline over its live and
-// snapshot RAMs. Epochs move as in vg_stats_dir, so the snapshot rule holds for these counters.
+// 16..31: pipe 1); each pipe (vg_stats_pipe) is an emitter and a read-modify-write pipeline
+// over its live and snapshot RAMs. Epochs move as in vg_stats_dir, so the snapshot rule holds
+// for these counters.
 // Latency: a record reaches its counter RAM 5 cycles after it arrives when its pipe is idle.
 // Handshakes: rec_valid is a one-cycle event (a record that finds the FIFO full is lost and
 // counted on lost); software operations as in vg_stats_rmw, one pipe per request.
@@ -119,76 +120,39 @@ module vg_stats_psf #(
   wire [   NP-1:0] clr_busy_w;
   wire [   NP-1:0] init_busy_w;
   wire [   NP-1:0] quiet_w;
-  reg  [   NP-1:0] ep_q;
 
   genvar p;
   generate
     for (p = 0; p < NP; p = p + 1) begin : g_pipe
-      wire        other_w;
-      wire        mempty_w;
-      wire        upd_valid_w;
-      wire        upd_ready_w;
-      wire [ 6:0] upd_idx_w;
-      wire [13:0] upd_add_w;
-      wire        copy_busy_w;
-
-      vg_stats_emit #(
+      vg_stats_pipe #(
         .MW      (8),
         .DEPTH   (VG_SST_MSK_DEPTH),
         .LEN_MASK(8'h00),
-        .HAS_BASE(1)
-      ) u_emit (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push      (pop_w && (h_pipe_w == p) && (h_mask_w != 8'd0)),
-        .push_tag  (dec_epoch_q),
-        .push_len  (14'd0),
-        .push_mask (h_mask_w),
-        .push_base ({h_filter_w[3:0], 3'b000}),
-        .full      (mfull_w[p]),
-        .epoch     (ep_q[p]),
-        .head_other(other_w),
-        .empty     (mempty_w),
-        .upd_valid (upd_valid_w),
-        .upd_ready (upd_ready_w),
-        .upd_idx   (upd_idx_w),
-        .upd_add   (upd_add_w)
-      );
-
-      // The pipe moves to the decoder's epoch once its mask FIFO holds no mask of the old one.
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ep_q[p] <= 1'b0;
-        end else if (ep_q[p] != dec_epoch_q && (mempty_w || other_w)) begin
-          ep_q[p] <= dec_epoch_q;
-        end
-      end
-
-      vg_stats_rmw #(
-        .SLOTS(SLOTS)
-      ) u_rmw (
+        .HAS_BASE(1),
+        .SLOTS   (SLOTS)
+      ) u_pipe (
         .clk      (clk),
         .rst_n    (rst_n),
-        .upd_valid(upd_valid_w),
-        .upd_ready(upd_ready_w),
-        .upd_idx  (upd_idx_w),
-        .upd_add  (upd_add_w),
+        .push     (pop_w && (h_pipe_w == p) && (h_mask_w != 8'd0)),
+        .dec_epoch(dec_epoch_q),
+        .push_len (14'd0),
+        .push_mask(h_mask_w),
+        .push_base({h_filter_w[3:0], 3'b000}),
+        .full     (mfull_w[p]),
+        .arr_epoch(arr_epoch),
+        .clr_start(clr_start),
+        .snap_busy(snap_busy_w[p]),
+        .clr_busy (clr_busy_w[p]),
+        .init_busy(init_busy_w[p]),
+        .quiet    (quiet_w[p]),
         .sw_req   (sw_req[p]),
         .sw_kind  (sw_kind),
         .sw_idx   (sw_idx),
         .sw_wdata (sw_wdata),
         .sw_cor   (sw_cor),
         .sw_ack   (ack_w[p]),
-        .sw_rdata (rdata_w[p*64+:64]),
-        .epoch    (ep_q[p]),
-        .clr_start(clr_start),
-        .copy_busy(copy_busy_w),
-        .clr_busy (clr_busy_w[p]),
-        .init_busy(init_busy_w[p])
+        .sw_rdata (rdata_w[p*64+:64])
       );
-
-      assign snap_busy_w[p] = (ep_q[p] != arr_epoch) || copy_busy_w;
-      assign quiet_w[p]     = mempty_w && !upd_valid_w;
     end
     if (NP == 1) begin : g_one
       wire unused_w;
