@@ -310,3 +310,33 @@ runs a cycle ahead for entries down to one core cycle) and the gates' prefetch (
 per gate, one RAM for all gates, entries of at least 256 ns) are different machines for
 different entry rates; sharing one would cost the selector its throughput or the gates a queue
 per gate.
+
+Stream gates, synthesis
+-----------------------
+
+``vg_psfp_gates`` is not yet instantiated by the unit top on this tree, so ``make synth`` does
+not contain it. Its figures come from the OpenROAD flow's synthesis step run on the module alone
+(Yosys with the slang front end, ``-noabc`` and the flow's ABC mapping, as ``make synth``) and
+OpenSTA at the slow corner (WC) with a 2,560 ps clock on ``clk`` and ``clk_aon``, 30 % of the
+period as input and output delay and recovery checks off; the scripts were written for this
+run in the build folder and are not a make target, so these figures are not reproduced by one.
+``GATE_LAT`` = 1.
+
+==============================  =============  =============
+figure                          sensor port    gateway
+==============================  =============  =============
+parameters                      2 gates x 8    8 gates x 16
+cells (of them SRAM macros)     33,054 (0)     56,168 (1)
+flip-flops (DFF* cells)         5,252          8,380
+area, um2                       4,589.5        8,230.2
+list memory                     2,048 flop     16,384 in one
+                                bits           fakeram_256x64
+worst register to register      +1,175.6 ps    +962.1 ps
+worst port path (30 % budgets)  +203.4 ps      +61.8 ps
+==============================  =============  =============
+
+The worst register path on both is the prefetch's P2 step: the job's gate select (``jg_q``)
+through the ConfigChangeTime choice of ``vg_gcl_next`` and the wrap compare to the list RAM's
+address. The worst port path is the wake term (time bus through the compare of every gate's
+armed start to ``gt_wake``), which is combinational by design; in the unit it runs from tsu's
+time register to pwr's enable register, with more of the period than the 30 % budgets here.
