@@ -154,7 +154,18 @@ clears every counter and every snapshot word, and software does not clear them.
   forwarding compares) are registers. The worst path that ends in the statistics unit in
   ``make synth CFG=sensor`` on this tree (slow corner before placement) has +663.4 ps: the add
   stage of RX pipe A, from the W-stage index through the forwarding compare to the sum. The
-  gateway configuration was not synthesized on this tree.
+  gateway configuration was not synthesized on this tree. With the PSF pipe (``make synth
+  CFG=sensor`` on the RTL of commit e81ff25, before ``vg_stats_pipe`` gathered the same
+  emitter, epoch and pipeline instances; run 2026-12-19 21:09 to 22:05 UTC): the statistics unit
+  has 32,830 cells (ten ``fakeregfile_128x64``: the eight of the four pipes and the live and
+  snapshot RAMs of PSF0), 6,072 flops, 7,418.6 um2, and the worst path that ends in it has
+  +1,501.2 ps (PSF0's mask FIFO read pointer into the epoch bits of its pipe); ``clk_core`` has
+  +529.9 ps over the whole design. The gateway (two PSF pipes) was not synthesized. The cost
+  of the PSF part on the sensor port, from the flow's synthesis step of the unit alone
+  (``syn/config_unit.mk`` with ``VG_BLOCK=stats``, the block configuration of ``make pnr``,
+  synthesis only, not a make target of its own): 27,981 cells and 6,193.4 um2 on commit ed9f045
+  against 32,714 cells and 7,446.8 um2 on commit 63299ea, so about 4,700 cells and 1,250 um2
+  (with the two macros of PSF0).
 
 Event rates and FIFO sizes
 --------------------------
