@@ -72,7 +72,7 @@ localparam integer VG_MACCTL_RX_EN      = 1;
 localparam integer VG_MACCTL_SPEED_25G  = 4;
 localparam integer VG_MACCTL_SOFT_RST   = 8;
 // Interrupt cause bits.
-localparam integer VG_IRQ_W             = 23;
+localparam integer VG_IRQ_W             = 25;
 localparam integer VG_IRQ_BLOCK_LOCK    = 0;  // block_lock changed
 localparam integer VG_IRQ_HI_BER        = 1;  // hi_ber changed
 localparam integer VG_IRQ_LOCAL_FAULT   = 2;  // local fault reception changed
@@ -238,6 +238,51 @@ localparam integer VG_RXC_CTRL_FWD_CTL  = 4;
 localparam integer VG_RXC_CTRL_DEFCLS_LSB = 8;
 localparam integer VG_RXC_UC_ENTRIES    = 16;
 localparam integer VG_RXC_HASH_BINS     = 256;
+// PSFP window, offsets 0x000..0x7FF (doc/uarch/psfp.rst); the stream gates use 0x800..0xFFF.
+localparam [11:0]  VG_PSFP_CTRL         = 12'h000; // [0] EN, [3:1] DEF_PRIO
+localparam [11:0]  VG_PSFP_INFO         = 12'h004; // table sizes
+localparam [11:0]  VG_PSFP_FLT_BLOCK    = 12'h008; // W1C blocked state per filter
+localparam [11:0]  VG_PSFP_MTR_RED      = 12'h00c; // W1C MarkAllFramesRed state per meter
+localparam [11:0]  VG_PSFP_SID_STG0     = 12'h100; // address octets 0..3
+localparam [11:0]  VG_PSFP_SID_STG1     = 12'h104; // address octets 4..5, TYPE, TAG, VALID
+localparam [11:0]  VG_PSFP_SID_STG2     = 12'h108; // VID, HANDLE
+localparam [11:0]  VG_PSFP_SID_WR       = 12'h10c; // commit staging to entry (index)
+localparam [11:0]  VG_PSFP_SID_RD       = 12'h110; // load entry into read-back (index)
+localparam [11:0]  VG_PSFP_SID_RB0      = 12'h114; // read-back, layout of SID_STG0..2
+localparam [11:0]  VG_PSFP_FLT_STG0     = 12'h200; // HANDLE, ANY_HANDLE, PRIO, ANY_PRIO, VALID
+localparam [11:0]  VG_PSFP_FLT_STG1     = 12'h204; // MAX_SDU, BLOCK_EN
+localparam [11:0]  VG_PSFP_FLT_STG2     = 12'h208; // GATE, GATE_EN, METER, METER_EN
+localparam [11:0]  VG_PSFP_FLT_WR       = 12'h20c;
+localparam [11:0]  VG_PSFP_FLT_RD       = 12'h210;
+localparam [11:0]  VG_PSFP_FLT_RB0      = 12'h214; // read-back, layout of FLT_STG0..2
+localparam [11:0]  VG_PSFP_MTR_STG0     = 12'h300; // CIR mantissa [15:0], shift [20:16]
+localparam [11:0]  VG_PSFP_MTR_STG1     = 12'h304; // EIR mantissa [15:0], shift [20:16]
+localparam [11:0]  VG_PSFP_MTR_STG2     = 12'h308; // CBS octets [22:0]
+localparam [11:0]  VG_PSFP_MTR_STG3     = 12'h30c; // EBS octets [22:0]
+localparam [11:0]  VG_PSFP_MTR_STG4     = 12'h310; // CF, COLOR_AWARE, DROP_YELLOW, MARK_RED_EN
+localparam [11:0]  VG_PSFP_MTR_WR       = 12'h314;
+localparam [11:0]  VG_PSFP_MTR_RD       = 12'h318;
+localparam [11:0]  VG_PSFP_MTR_RB0      = 12'h31c; // read-back: STG0..4, then the two buckets
+// PSFP register fields.
+localparam integer VG_PSFP_CTRL_EN      = 0;
+localparam integer VG_PSFP_CTRL_PRIO_LSB = 1;
+localparam integer VG_PSFP_SID_TYPE     = 16;  // SID_STG1: 0 destination, 1 source address
+localparam integer VG_PSFP_SID_TAG_LSB  = 17;  // SID_STG1 [18:17]: 1 tagged, 2 priority, 3 all
+localparam integer VG_PSFP_SID_VALID    = 31;
+localparam integer VG_PSFP_SID_HANDLE_LSB = 16; // SID_STG2 [31:16]
+localparam integer VG_PSFP_FLT_ANY_HANDLE = 16; // FLT_STG0
+localparam integer VG_PSFP_FLT_PRIO_LSB = 17;
+localparam integer VG_PSFP_FLT_ANY_PRIO = 20;
+localparam integer VG_PSFP_FLT_VALID    = 31;
+localparam integer VG_PSFP_FLT_BLOCK_EN = 16;  // FLT_STG1
+localparam integer VG_PSFP_FLT_GATE_EN  = 7;   // FLT_STG2 [2:0] GATE
+localparam integer VG_PSFP_FLT_METER_LSB = 8;  // FLT_STG2 [11:8] METER
+localparam integer VG_PSFP_FLT_METER_EN = 15;
+localparam integer VG_PSFP_MTR_SHIFT_LSB = 16; // MTR_STG0/1 [20:16]
+localparam integer VG_PSFP_MTR_CF       = 0;   // MTR_STG4
+localparam integer VG_PSFP_MTR_COLOR_AWARE = 1;
+localparam integer VG_PSFP_MTR_DROP_YELLOW = 2;
+localparam integer VG_PSFP_MTR_MARK_RED_EN = 3;
 // TSU window (doc/uarch/tsu.rst).
 localparam [11:0]  VG_TSU_CTRL          = 12'h000; // [0] RX_TS_EN [1] PPS_EN [5:4] CAP_EDGE
 localparam [11:0]  VG_TSU_STATUS        = 12'h004; // W1C: [0] CPL_OVERFLOW [1] CAP_VALID [2] OVR
@@ -291,6 +336,65 @@ localparam integer VG_STATS_CMD_CLEAR = 1;
 localparam integer VG_STATS_STATUS_SNAP_DONE = 0;
 localparam integer VG_STATS_STATUS_CLEAR_BUSY = 2;
 localparam integer VG_STATS_STATUS_INIT_DONE = 4; // counters cleared after the datapath reset
+// STATS window 0xD000, per stream filter counters (doc/uarch/stats.rst, pipe PSF): counter k
+// of stream filter f at 0x40 * f + 8 * k (low word), + 4 (high word).
+localparam [11:0]  VG_STATS_PSF_STRIDE = 12'h040; // bytes per stream filter
+localparam integer VG_SC_PSF_MATCH     = 0; // MatchingFramesCount
+localparam integer VG_SC_PSF_PASS      = 1; // PassingFramesCount
+localparam integer VG_SC_PSF_NOT_PASS  = 2; // NotPassingFramesCount
+localparam integer VG_SC_PSF_SDU_PASS  = 3; // PassingSDUCount
+localparam integer VG_SC_PSF_SDU_DROP  = 4; // NotPassingSDUCount
+localparam integer VG_SC_PSF_RED       = 5; // REDFramesCount
+// PSFP window 0xC000, stream gates (0x800..0xFFF, doc/uarch/psfp.rst): gate g at
+// VG_PSG_BASE + VG_PSG_STRIDE * g + offset.
+localparam [11:0]  VG_PSG_BASE         = 12'h800;
+localparam [11:0]  VG_PSG_STRIDE       = 12'h080;
+localparam [11:0]  VG_PSG_CTRL         = 12'h000; // [0] enable [1] config change [4] admin state
+                                                  // [5] admin IPV valid [10:8] admin IPV
+                                                  // [12] invalid-RX enable [13] octets enable
+localparam [11:0]  VG_PSG_STATUS       = 12'h004; // [0] state [1] open [2] IPV valid [6:4] IPV
+                                                  // [16] closed invalid RX [17] closed octets
+                                                  // [20] pending [21] CCT valid [22] running
+                                                  // [23] oper valid [24] config change error
+localparam [11:0]  VG_PSG_ADMIN_LEN    = 12'h008;
+localparam [11:0]  VG_PSG_ADMIN_BASE_NS = 12'h00c;
+localparam [11:0]  VG_PSG_ADMIN_BASE_S_LO = 12'h010;
+localparam [11:0]  VG_PSG_ADMIN_BASE_S_HI = 12'h014;
+localparam [11:0]  VG_PSG_ADMIN_CYCLE  = 12'h018;
+localparam [11:0]  VG_PSG_ADMIN_CYC_EXT = 12'h01c;
+localparam [11:0]  VG_PSG_OPER_LEN     = 12'h020;
+localparam [11:0]  VG_PSG_OPER_BASE_NS = 12'h024;
+localparam [11:0]  VG_PSG_OPER_BASE_S_LO = 12'h028;
+localparam [11:0]  VG_PSG_OPER_BASE_S_HI = 12'h02c;
+localparam [11:0]  VG_PSG_OPER_CYCLE   = 12'h030;
+localparam [11:0]  VG_PSG_OPER_CYC_EXT = 12'h034;
+localparam [11:0]  VG_PSG_CCT_NS       = 12'h038;
+localparam [11:0]  VG_PSG_CCT_S_LO     = 12'h03c;
+localparam [11:0]  VG_PSG_CCT_S_HI     = 12'h040;
+localparam [11:0]  VG_PSG_INFO         = 12'hc00; // [3:0] gates, [12:8] list entries
+localparam [11:0]  VG_PSG_ENT_CTRL     = 12'hc04; // [0] state [1] IPV valid [4:2] IPV [5] oct valid
+localparam [11:0]  VG_PSG_ENT_INTERVAL = 12'hc08;
+localparam [11:0]  VG_PSG_ENT_OCTMAX   = 12'hc0c;
+localparam [11:0]  VG_PSG_ENT_WR       = 12'hc10; // [3:0] entry [10:8] gate
+localparam [11:0]  VG_PSG_ENT_RD       = 12'hc14; // [3:0] entry [10:8] gate [16] bank
+localparam [11:0]  VG_PSG_RD_CTRL      = 12'hc18;
+localparam [11:0]  VG_PSG_RD_INTERVAL  = 12'hc1c;
+localparam [11:0]  VG_PSG_RD_OCTMAX    = 12'hc20;
+localparam integer VG_PSG_CTRL_EN      = 0;
+localparam integer VG_PSG_CTRL_CHANGE  = 1;
+localparam integer VG_PSG_CTRL_STATE   = 4;
+localparam integer VG_PSG_CTRL_IPV_V   = 5;
+localparam integer VG_PSG_CTRL_IPV_LSB = 8;
+localparam integer VG_PSG_CTRL_INV_EN  = 12;
+localparam integer VG_PSG_CTRL_OCT_EN  = 13;
+localparam integer VG_PSG_ST_CLOSED_INV = 16;
+localparam integer VG_PSG_ST_CLOSED_OCT = 17;
+localparam integer VG_PSG_ST_PENDING   = 20;
+localparam integer VG_PSG_ST_CCT_VALID = 21;
+localparam integer VG_PSG_ST_RUNNING   = 22;
+localparam integer VG_PSG_ST_OPER_VALID = 23;
+localparam integer VG_PSG_ST_CFG_ERR   = 24;
+localparam integer VG_PSG_RD_BANK      = 16; // in PSG_ENT_RD: 1 operational list
 // TX pipe A counters.
 localparam integer VG_SC_TX_FRAMES      = 0;
 localparam integer VG_SC_TX_OCTETS      = 1;

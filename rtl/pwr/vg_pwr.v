@@ -56,7 +56,7 @@ module vg_pwr #(
   output wire [           13:0] pwr_max_len,
   output wire [           13:0] pwr_jabber_len,
   // interrupt sources (clk_core)
-  input  wire [           22:0] irq_ev,               // VG_IRQ_W bits
+  input  wire [           24:0] irq_ev,               // VG_IRQ_W bits
   input  wire                   prx_block_lock,
   input  wire                   prx_hi_ber,
   input  wire                   prx_signal_detect,
@@ -69,6 +69,7 @@ module vg_pwr #(
   input  wire                   s_axis_tx_tvalid,     // clk_host
   input  wire                   tsel_tx_wake,
   input  wire                   ra_rx_sof_wake,
+  input  wire                   psf_gate_wake,        // psfp stream gates: wake RXCLS_CORE
   input  wire                   txfr_fc_valid,
   input  wire                   tsel_hold_req,
   input  wire                   txmm_cfg_hold,
@@ -115,7 +116,8 @@ module vg_pwr #(
   localparam [15:0] GATED_WINDOWS = (16'd1 << VG_WIN_TXQ) | (16'd1 << VG_WIN_TSEL) |
                                     (16'd1 << VG_WIN_TXMM) | (16'd1 << VG_WIN_TXFR) |
                                     (16'd1 << VG_WIN_RXMAC) | (16'd1 << VG_WIN_RXCLS) |
-                                    (16'd1 << VG_WIN_STATS);
+                                    (16'd1 << VG_WIN_STATS) | (16'd1 << VG_WIN_PSFP) |
+                                    (16'd1 << VG_WIN_STATS_PSF);
 
   wire             h_req_valid;
   wire             h_req_ready;
@@ -160,7 +162,7 @@ module vg_pwr #(
 
   generate
     // The cause vector port above is written out for VG_IRQ_W causes.
-    if (VG_IRQ_W != 23) begin : g_check_irq_w
+    if (VG_IRQ_W != 25) begin : g_check_irq_w
       vg_param_error_irq_w u_error ();
     end
   endgenerate
@@ -324,9 +326,12 @@ module vg_pwr #(
   assign rb_wake_gate[VG_GATE_TXMM]       = rb_wake_win[VG_WIN_TXMM];
   assign rb_wake_gate[VG_GATE_TXFR]       = rb_wake_win[VG_WIN_TXFR];
   assign rb_wake_gate[VG_GATE_RXMAC]      = rb_wake_win[VG_WIN_RXMAC];
-  assign rb_wake_gate[VG_GATE_RXCLS_CORE] = rb_wake_win[VG_WIN_RXCLS];
+  // psfp runs on the RXCLS_CORE clock: its window and its stream-gate wake open that gate.
+  assign rb_wake_gate[VG_GATE_RXCLS_CORE] = rb_wake_win[VG_WIN_RXCLS] || rb_wake_win[VG_WIN_PSFP] ||
+                                            psf_gate_wake;
   assign rb_wake_gate[VG_GATE_RXCLS_HOST] = 1'b0;
-  assign rb_wake_gate[VG_GATE_STATS]      = rb_wake_win[VG_WIN_STATS];
+  assign rb_wake_gate[VG_GATE_STATS]      = rb_wake_win[VG_WIN_STATS] ||
+                                            rb_wake_win[VG_WIN_STATS_PSF];
 
   assign win_run = ~GATED_WINDOWS |
                    ({15'd0, run_core[VG_GATE_TXQ_CORE]} << VG_WIN_TXQ) |
@@ -335,7 +340,9 @@ module vg_pwr #(
                    ({15'd0, run_core[VG_GATE_TXFR]} << VG_WIN_TXFR) |
                    ({15'd0, run_core[VG_GATE_RXMAC]} << VG_WIN_RXMAC) |
                    ({15'd0, run_core[VG_GATE_RXCLS_CORE]} << VG_WIN_RXCLS) |
-                   ({15'd0, run_core[VG_GATE_STATS]} << VG_WIN_STATS);
+                   ({15'd0, run_core[VG_GATE_RXCLS_CORE]} << VG_WIN_PSFP) |
+                   ({15'd0, run_core[VG_GATE_STATS]} << VG_WIN_STATS) |
+                   ({15'd0, run_core[VG_GATE_STATS]} << VG_WIN_STATS_PSF);
 
   // Link up for the merge's verification (TX MAC merge page, "Link failure"): the statuses are
   // clk_core levels (pcs_rx synchronizes its own; the rate adapter's fault state is on clk_core).
