@@ -2648,6 +2648,82 @@ a kill).
   ("Power"); a partner frame during the drain
   (a wake event) and the other deny cases in ``pwr_quiesce_deny_25g``.
 
+Stream filtering and policing
+-----------------------------
+
+Top-level tests of the psfp unit (``dv/tests/psfp``), written from the interfaces page (section
+"Stream filtering and policing, psfp beside the classifier"), the psfp unit page, the register
+map (psfp window, stream gates, per stream filter counters) and IEEE 802.1Q per-stream
+filtering and policing with IEEE 802.1CB stream identification. Every test runs a link partner
+on the RX PMA input (the RX-path base). A probe bound into ``vg_tsn_mac``
+(``dv/tests/psfp/psfp_probe_bind.sv``) gives the RX MAC word stream with the cycle and PTP time
+of every word and the psfp window's register requests; every frame sent must appear there
+unchanged and in order. The model (``dv/model/vg_psfp_model.svh``) decides each frame from the
+page's decision times (identification in h0, the gate state two edges (or three) behind the
+time bus at the query, the charge's interval at e1, the meter time of the eof cycle) with the
+tables committed before it (each table change reaches the model at the cycle of its command's
+register request); the scoreboard (``dv/scoreboard/vg_psfp_sb.svh``) checks every host frame
+(passed or discarded, DEI set on a passed yellow frame with the FCS as received, class by
+``RXC_PCP_MAP`` or by the IPV) and resolves the frames that the page leaves undecided at a gate
+edge (two fates). After each phase every filter's six counters (window 0xD000) are compared
+with the resolved fates, and interrupt causes 23 and 24 with the model's events. Checkers:
+``dv/sva/vg_psfp_sva.sv`` (register answers, record flags, results, run mask) and
+``dv/sva/vg_psfp_gates_sva.sv`` (fixed query and charge latency, gate index), bound by
+``dv/sva/psfp_bind.sv``. Scapy stream frame set: ``dv/tests/cases/psfp_stream_frames.hex``
+(``dv/scripts/gen_psfp_frames.py``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - test
+     - checks
+   * - ``psfp_sid_25g`` (seeds 1, 2), ``psfp_sensor_sid_10g`` (seeds 1, 2)
+     - Identification and filters over the stream frame set (802.1Q and 802.1ad tags, DEI 0
+       and 1, priority-tagged, untagged, 64 to 1518 and 9216 octets, frames of no stream; the
+       sensor port up to 1522) plus ten frames with a bad FCS per round: directed tables (both
+       identification kinds, tagged, priority and all, lowest entry, handle and priority
+       wildcards, a maximum SDU size) and three random rounds (random tables, DEF_PRIO, gates
+       open, closed, with and without IPV, no gate).
+   * - ``psfp_gate_25g``, ``psfp_sensor_gate_10g``
+     - Gate list under back-to-back traffic (frames within one cycle of an open and of a close
+       edge required), ConfigChangeTime read back against the model (base time in the past, in
+       the future), a switch into a cycle extended by the extension, closed-due-to-invalid-RX
+       and its clear, interval octet limit and octets-exceeded with its clear (``PSG_STATUS``),
+       admin state.
+   * - ``psfp_ipv_25g``
+     - Every IPV of a list as the host class through a reversed ``RXC_PCP_MAP``, null IPV, admin
+       IPV.
+   * - ``psfp_sdu_25g`` (seeds 1, 2), ``psfp_sensor_sdu_10g``
+     - Maximum SDU size at and around the limit, blocking (also by 9216-octet frames) and its
+       clear (``PSFP_FLT_BLOCK``), cause 23, an oversize frame at a closed gate.
+   * - ``psfp_meter_25g`` (seeds 1, 2), ``psfp_sensor_meter_10g``
+     - Colour-blind and colour-aware meters, coupling, DropOnYellow, MarkAllFramesRed and its
+       clear, untagged frames: every frame's colour against the page's arithmetic, and the
+       stored buckets (``MTR_RB5``, ``MTR_RB6``) after every burst.
+   * - ``psfp_meter_rate_25g``
+     - Passed rate of 2,000 back-to-back frames of 64, 1518 and mixed octets within 1 % of CIR
+       (uncoupled) and of CIR + EIR (coupled). METRIC ``psfp_meter_rate_<run>`` (Mb/s) and
+       ``psfp_meter_rate_<run>_ppm``; target: within 1 % (10,000 ppm).
+   * - ``psfp_linerate_25g``
+     - Every table full, back-to-back 64-octet frames: every frame decided and delivered.
+       METRIC ``psfp_linerate_util`` (host frames over frames sent; target 1) and
+       ``psfp_linerate_decisions`` (the design's MatchingFramesCount over frames sent; target 1).
+   * - ``psfp_rewrite_25g`` (seeds 1, 2)
+     - An identification entry and a filter rewritten every 3 to 9 us under back-to-back
+       traffic whose crossed frames show a mixed entry: old or new entry within three cycles of
+       a commit, never a mixture.
+   * - ``psfp_reset_25g``, ``psfp_sensor_reset_10g``
+     - Soft reset and external resets under traffic: tables and ``PSFP_CTRL`` kept through the
+       soft reset and back to reset values after the external resets, blocked and
+       MarkAllFramesRed states and counters cleared, traffic after each.
+
+Not checked: the preemptable context (no test sends preemptable frames), frames abandoned by a
+``sof`` without ``eof``, a time step with a list running, the restart of a list by
+``GATE_ENABLE`` rising, ``CFG_LOCK`` on the psfp window, ``PSG_ENT_RD`` read-back of the
+lists, the clear-on-read and snapshot of window 0xD000, clock gating of RXCLS_CORE with a list
+running (``psf_wake``).
+
 Deliberate test bugs of the top-level tests
 -------------------------------------------
 

@@ -1,10 +1,10 @@
 // psfp_meter_rate_25g: accuracy of the flow meter's rate, link partner at 25G, back-to-back
 // frames of one stream (far above the meter's rates), colour-blind. Runs: 64-octet frames,
-// 1518-octet frames and mixed sizes (64 to 1518), each at least 2,000 frames (N_FRAMES), with
-// an uncoupled meter (CIR 5 Gb/s, EIR 0) and a coupled one (CIR 4 Gb/s, EIR 3 Gb/s, CF 1). The
+// 1518-octet frames and mixed sizes (64 to 1518), each 2,000 frames (N_FRAMES), with an
+// uncoupled meter (CIR 5 Gb/s, EIR 0) and a coupled one (CIR 4 Gb/s, EIR 3 Gb/s, CF 1). The
 // passed rate is the octets of the frames the host received (DA to FCS, the length the meter
-// charges), less the committed and excess burst sizes that the full buckets let through at the
-// start, over the time from the first to the last end decision; it must be within 1 % of CIR
+// charges) from the first red frame on (the buckets run empty from there; at least 1,900
+// frames), over the meter time from that frame to the last; it must be within 1 % of CIR
 // (+ EIR where coupled). Every frame is also checked against the model. Prints METRIC
 // psfp_meter_rate_<run>_ppm (the passed rate's deviation from the target, parts per million)
 // and psfp_meter_rate_<run> (the passed rate, Mb/s).
@@ -25,6 +25,7 @@ class vg_psfp_test_meter_rate extends vg_psfp_test_base;
     longint t0 = -1;
     longint t1 = 0;
     longint first = psb.done.size();
+    int n_win = 0;
     real rate;
     real target = real'(cir + (cf ? eir : 0));
     real dev;
@@ -38,20 +39,31 @@ class vg_psfp_test_meter_rate extends vg_psfp_test_base;
       throttle(8);
     end
     psfp_drain();
+    // From the first red frame on, both buckets run empty (less than one frame each at the
+    // first red frame and at the end): the octets passed after it over the meter time from it
+    // to the last frame. (The full buckets of the start are not counted: while the committed
+    // bucket drains, the full excess bucket loses its refill, as MEF 10.3 has it.)
     for (longint i = first; i < psb.done.size(); i++) begin
       vg_psfp_exp e = psb.done[i];
-      if (t0 < 0) t0 = e.t_eof;
+      bit passed = e.chosen >= 0 && e.host[e.chosen] != null;
+      if (t0 < 0 && !passed) begin
+        t0 = e.t_eof;
+        n_win = 0;
+      end
+      if (t0 < 0) continue;
+      n_win++;
       t1 = e.t_eof;
-      if (e.chosen >= 0 && e.host[e.chosen] != null) oct += longint'(e.host[e.chosen].data.size());
+      if (passed) oct += longint'(e.host[e.chosen].data.size());
     end
-    if (t1 <= t0) begin
-      fail($sformatf("%s: no time span measured", run));
+    if (t0 < 0 || t1 <= t0 || n_win < 1900) begin
+      fail($sformatf("%s: no time span of 1,900 frames measured (%0d)", run, n_win));
       return;
     end
-    rate = real'(oct - cbs - ((eir > 0) ? ebs : 0)) * 8.0e9 / real'(t1 - t0);
+    rate = real'(oct) * 8.0e9 / real'(t1 - t0);
     dev = (rate - target) / target;
-    $display("INFO  %s: %0d frames, %0d octets passed in %0d ns: %0.1f Mb/s, target %0.1f Mb/s",
-             run, psb.done.size() - first, oct, t1 - t0, rate / 1.0e6, target / 1.0e6);
+    $display("INFO  %s: %0d frames, from the first red one %0d, %0d octets passed in %0d ns",
+             run, psb.done.size() - first, n_win, oct, t1 - t0);
+    $display("INFO  %s: %0.1f Mb/s, target %0.1f Mb/s", run, rate / 1.0e6, target / 1.0e6);
     $display("METRIC psfp_meter_rate_%s %0.1f Mb/s", run, rate / 1.0e6);
     $display("METRIC psfp_meter_rate_%s_ppm %0d ppm", run, longint'(dev * 1.0e6));
     if (dev > 0.01 || dev < -0.01)
