@@ -8,4 +8,4 @@ psfp_gate_25g_FILES    = $(PSFP_TB_FILES)
 psfp_gate_25g_ARGS     = $(PSFP_TB_ARGS) -GCFG=0
 psfp_gate_25g_PLUSARGS = +TEST=psfp_gate_25g
 psfp_gate_25g_SEEDS    = 1
-psfp_gate_25g_COST     = 200
+psfp_gate_25g_COST     = 85

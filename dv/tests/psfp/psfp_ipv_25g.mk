@@ -6,4 +6,4 @@ psfp_ipv_25g_FILES    = $(PSFP_TB_FILES)
 psfp_ipv_25g_ARGS     = $(PSFP_TB_ARGS) -GCFG=0
 psfp_ipv_25g_PLUSARGS = +TEST=psfp_ipv_25g
 psfp_ipv_25g_SEEDS    = 1
-psfp_ipv_25g_COST     = 120
+psfp_ipv_25g_COST     = 45

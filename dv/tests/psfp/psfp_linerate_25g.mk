@@ -7,4 +7,4 @@ psfp_linerate_25g_FILES    = $(PSFP_TB_FILES)
 psfp_linerate_25g_ARGS     = $(PSFP_TB_ARGS) -GCFG=0
 psfp_linerate_25g_PLUSARGS = +TEST=psfp_linerate_25g
 psfp_linerate_25g_SEEDS    = 1
-psfp_linerate_25g_COST     = 200
+psfp_linerate_25g_COST     = 30

@@ -6,4 +6,4 @@ psfp_reset_25g_FILES    = $(PSFP_TB_FILES)
 psfp_reset_25g_ARGS     = $(PSFP_TB_ARGS) -GCFG=0
 psfp_reset_25g_PLUSARGS = +TEST=psfp_reset_25g
 psfp_reset_25g_SEEDS    = 1
-psfp_reset_25g_COST     = 120
+psfp_reset_25g_COST     = 30

@@ -7,4 +7,4 @@ psfp_rewrite_25g_FILES    = $(PSFP_TB_FILES)
 psfp_rewrite_25g_ARGS     = $(PSFP_TB_ARGS) -GCFG=0
 psfp_rewrite_25g_PLUSARGS = +TEST=psfp_rewrite_25g
 psfp_rewrite_25g_SEEDS    = 1 2
-psfp_rewrite_25g_COST     = 120
+psfp_rewrite_25g_COST     = 45

@@ -7,4 +7,4 @@ psfp_sdu_25g_FILES    = $(PSFP_TB_FILES)
 psfp_sdu_25g_ARGS     = $(PSFP_TB_ARGS) -GCFG=0
 psfp_sdu_25g_PLUSARGS = +TEST=psfp_sdu_25g
 psfp_sdu_25g_SEEDS    = 1 2
-psfp_sdu_25g_COST     = 90
+psfp_sdu_25g_COST     = 20

@@ -6,4 +6,4 @@ psfp_sensor_sid_10g_FILES    = $(PSFP_TB_FILES)
 psfp_sensor_sid_10g_ARGS     = $(PSFP_TB_ARGS) -GCFG=1
 psfp_sensor_sid_10g_PLUSARGS = +TEST=psfp_sensor_sid_10g +SPEED_10G
 psfp_sensor_sid_10g_SEEDS    = 1 2
-psfp_sensor_sid_10g_COST     = 120
+psfp_sensor_sid_10g_COST     = 50

@@ -8,4 +8,4 @@ psfp_sid_25g_FILES    = $(PSFP_TB_FILES)
 psfp_sid_25g_ARGS     = $(PSFP_TB_ARGS) -GCFG=0
 psfp_sid_25g_PLUSARGS = +TEST=psfp_sid_25g
 psfp_sid_25g_SEEDS    = 1 2
-psfp_sid_25g_COST     = 120
+psfp_sid_25g_COST     = 50
