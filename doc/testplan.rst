@@ -2702,8 +2702,8 @@ with the resolved fates, and interrupt causes 23 and 24 with the model's events.
        clear, untagged frames: every frame's colour against the page's arithmetic, and the
        stored buckets (``MTR_RB5``, ``MTR_RB6``) after every burst.
    * - ``psfp_meter_rate_25g``
-     - Passed rate of 2,000 back-to-back frames of 64, 1518 and mixed octets within 1 % of CIR
-       (uncoupled) and of CIR + EIR (coupled). METRIC ``psfp_meter_rate_<run>`` (Mb/s) and
+     - Passed rate of 2,400 back-to-back frames of 64, 1518 and mixed octets (at least 2,000
+       from the first red frame on) within 1 % of CIR (uncoupled) and of CIR + EIR (coupled). METRIC ``psfp_meter_rate_<run>`` (Mb/s) and
        ``psfp_meter_rate_<run>_ppm``; target: within 1 % (10,000 ppm).
    * - ``psfp_linerate_25g``
      - Every table full, back-to-back 64-octet frames: every frame decided and delivered.

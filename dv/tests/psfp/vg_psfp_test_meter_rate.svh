@@ -1,9 +1,9 @@
 // psfp_meter_rate_25g: accuracy of the flow meter's rate, link partner at 25G, back-to-back
 // frames of one stream (far above the meter's rates), colour-blind. Runs: 64-octet frames,
-// 1518-octet frames and mixed sizes (64 to 1518), each 2,000 frames (N_FRAMES), with an
+// 1518-octet frames and mixed sizes (64 to 1518), each 2,400 frames (N_FRAMES), with an
 // uncoupled meter (CIR 5 Gb/s, EIR 0) and a coupled one (CIR 4 Gb/s, EIR 3 Gb/s, CF 1). The
 // passed rate is the octets of the frames the host received (DA to FCS, the length the meter
-// charges) from the first red frame on (the buckets run empty from there; at least 1,900
+// charges) from the first red frame on (the buckets run empty from there; at least 2,000
 // frames), over the meter time from that frame to the last; it must be within 1 % of CIR
 // (+ EIR where coupled). Every frame is also checked against the model. Prints METRIC
 // psfp_meter_rate_<run>_ppm (the passed rate's deviation from the target, parts per million)
@@ -11,7 +11,7 @@
 class vg_psfp_test_meter_rate extends vg_psfp_test_base;
   localparam bit [47:0] DA0 = 48'h02_11_22_33_88_01;
   localparam bit [47:0] SA0 = 48'h02_aa_bb_cc_dd_05;
-  int n_frames = 2000;
+  int n_frames = 2400;
 
   function new(string name, vg_env env);
     super.new(name, env);
@@ -55,8 +55,8 @@ class vg_psfp_test_meter_rate extends vg_psfp_test_base;
       t1 = e.t_eof;
       if (passed) oct += longint'(e.host[e.chosen].data.size());
     end
-    if (t0 < 0 || t1 <= t0 || n_win < 1900) begin
-      fail($sformatf("%s: no time span of 1,900 frames measured (%0d)", run, n_win));
+    if (t0 < 0 || t1 <= t0 || n_win < 2000) begin
+      fail($sformatf("%s: no time span of 2,000 frames measured (%0d)", run, n_win));
       return;
     end
     rate = real'(oct) * 8.0e9 / real'(t1 - t0);
