@@ -1,5 +1,6 @@
 # Stream gates, gateway at 25G, link partner: the IPV of the gate's entry as the RX queue class
-# (host TDEST through RXC_PCP_MAP), every IPV of a list, admin IPV (dv/tests/psfp/vg_psfp_test_ipv.svh).
+# (host TDEST through RXC_PCP_MAP), every IPV of a list, admin IPV
+# (dv/tests/psfp/vg_psfp_test_ipv.svh).
 TESTS += psfp_ipv_25g
 psfp_ipv_25g_TOP      = tb_vg_top
 psfp_ipv_25g_FILES    = $(PSFP_TB_FILES)

@@ -1,5 +1,6 @@
 # Stream filtering, gateway at 25G, link partner: soft reset and external resets under traffic;
-# tables kept or reset, states and counters cleared, traffic after (dv/tests/psfp/vg_psfp_test_reset.svh).
+# tables kept or reset, states and counters cleared, traffic after
+# (dv/tests/psfp/vg_psfp_test_reset.svh).
 TESTS += psfp_reset_25g
 psfp_reset_25g_TOP      = tb_vg_top
 psfp_reset_25g_FILES    = $(PSFP_TB_FILES)
