@@ -8,4 +8,4 @@ psfp_meter_rate_25g_FILES    = $(PSFP_TB_FILES)
 psfp_meter_rate_25g_ARGS     = $(PSFP_TB_ARGS) -GCFG=0
 psfp_meter_rate_25g_PLUSARGS = +TEST=psfp_meter_rate_25g
 psfp_meter_rate_25g_SEEDS    = 1
-psfp_meter_rate_25g_COST     = 400
+psfp_meter_rate_25g_COST     = 200
