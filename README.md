@@ -98,6 +98,17 @@ Built in this release, with its unit and top-level tests (figures below the resu
   every burst of up to 11 bits, error indication, bypass of correction), corrected and
   uncorrected block counters, two interrupt causes, timestamp compensation
   (`doc/uarch/fec.rst`).
+- Per-stream filtering and policing (IEEE 802.1Q, from 802.1Qci) in both configurations, unit
+  `rtl/psfp` beside the RX classifier (`doc/uarch/psfp.rst`): stream identification by the
+  IEEE 802.1CB null and source MAC and VLAN functions (32 / 8 entries compared in parallel),
+  stream filters (32 / 8) with handle and priority wildcards, maximum SDU size and
+  StreamBlockedDueToOversizeFrame, stream gates (8 / 2) with their own admin and operational
+  lists (16 / 8 entries) switched at ConfigChangeTime through list modules shared with the
+  selector (`rtl/common/vg_gcl_*`), IPV class override, closed-due-to-invalid-RX and octet
+  limits, MEF 10.3 two-rate three-colour flow meters (16 / 4, colour-blind and -aware,
+  coupling, DropOnYellow, MarkAllFramesRed, DEI set on passed yellow frames), the six stream
+  filter counters per filter in the statistics unit (window 0xD000), two interrupt causes,
+  atomic table writes; 6 core cycles added to the RX path.
 
 ## Configurations
 
@@ -204,6 +215,15 @@ BASE-R FEC figures (the same `.ci/run` of 2dc065c; every FEC run passed):
 | Line rate with FEC and bursts | `tx_line_utilization` 99.908 %, `tx_line_avg_ipg` 12.000 octets, no frame lost | full line rate | `make test-fec_linerate_25g` |
 | Timestamps with FEC, all 32 block positions and 64 RX word phases, 100 ppm | TX 0.692 / RX 0.677 (25G), 0.675 / 0.692 (sensor port) core cycles worst | within one core cycle | `make test-fec_ptp_ts_25g`, `make test-sensor_fec_ptp_ts_10g` |
 | FEC decoder lock after a loss (slip one bit off the boundary) | 84623 cycles | none in the specification; the test's bound from the unit page's 2112 tests of 40 words: 84778 | `make test-fec_dec` |
+
+Per-stream filtering and policing figures (runs on the branch of its tests with both design
+branches merged, seed 1, not of `.ci/run`):
+
+| figure | measured | target | make target |
+|---|---|---|---|
+| Stream filtering with every table full, back-to-back 64-octet frames | `psfp_linerate_util` 1.0000, `psfp_linerate_decisions` 1.0000 (a decision for every frame, no added drop) | full line rate, no stall | `make test-psfp_linerate_25g` |
+| Flow meter passed rate over at least 2,000 frames from the first red frame, CIR 5 Gb/s uncoupled; CIR 4 + EIR 3 Gb/s coupled | uncoupled: 64-octet +0.05 %, 1518 -0.11 %, mixed +0.27 %; coupled: +0.13 %, +0.12 %, -0.04 % | within 1 % | `make test-psfp_meter_rate_25g` |
+| RX path latency added by the stream filtering unit | 6 core cycles (end of frame on the RX MAC stream to the write context, a bench of the classifier front end outside `make test`) | at most 8 core cycles | none (no make target measures it) |
 
 ## Known issues
 
@@ -424,6 +444,39 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   (three rows have one); the control/data class of a drawn line is decided by its assigned
   name, so two list-executor lines acting as control count as data; the waived M19 leaves the
   TX timestamp time-out path without a test (no tsu unit bench).
+- Per-stream filtering and policing (new in this tree; its 14 tests pass on seed 1 on the
+  branch of its tests, five also on seed 2): the gate is queried at the frame's start,
+  before its length is known, so an oversize frame at a closed gate sets the gate's
+  closed-due-to-invalid-RX state, where IEEE 802.1Q drops it at the maximum SDU step first
+  (unit page, deviation); a ConfigChangeTime less than 8192 ns ahead is treated as past; a
+  passed yellow frame gets its DEI bit set but keeps its received FCS, so the host sees an FCS
+  that does not match with FCS_ERR clear; a frame whose gate interval has ended by its end
+  passes uncharged; the handle wildcard does not match frames without a stream handle; the
+  maximum SDU offsets (16 octets untagged, 20 tagged) are not confirmed against the
+  standard's text; gate intervals and cycle times of less than 256 ns can delay the next
+  entry by up to the prefetch time (43 cycles on the gateway); IntervalOctetMax has 28 bits;
+  a meter idle for more than 1.07 s gets at most 1.07 s of refill, and a meter write lets the
+  frames in that meter's pipeline pass uncharged; the statistics unit does not count the
+  classifier's stream-filter discard flag (`VG_STC_PSFP_DROP`). The unit page leaves two
+  timings open that the tests settle: the gate state follows the time bus two or three edges
+  later (the tests accept either at an edge), and the PTP time of a meter operation was taken
+  as the time bus at the frame's last word because that reading made the design's stored
+  buckets equal the model's (settled against the design, not the page: the page must state
+  it). Not tested: preemptable frames through the filters, a frame abandoned by a new start,
+  a time step or gate-enable restart while a list runs, the configuration lock of the window,
+  list read-back, clear-on-read and snapshot of the 0xD000 window, clock gating with a list
+  running; no mutant was drawn in `rtl/psfp`. Area: on the sensor port the unit is about
+  29,700 cells and its two stream gates about 33,000 more (`make synth CFG=sensor` of the
+  unit's branch, and a flow run of the gates alone), the per-filter statistics about 4,700;
+  `vg_psfp.v` has about 680 lines of logic, past the 600 of the coding standard. The stream
+  gates and the per-filter counter pipe have no bound checker of their own beyond
+  `vg_psfp_gates_sva`, and the shapers' reservation (`res_ok`) none.
+- Statistics worst legal event rate (statistics page, "Worst legal event rate per pipe", by
+  reasoning): TX pipe B reaches 1.036 updates per cycle with back-to-back PFC frames of every
+  class and software reads every 12 cycles, RX pipe B 1.048 with forwarded PFC frames and no
+  software access: above the one update per cycle of a pipe, so events could be lost
+  (counted in `STATS_OVF_COUNT`) and snapshot or clear sweeps stall. Not changed in the RTL
+  and not tested at that rate.
 - Random stimulus depends on the build: a seed reproduces a run only with the same sources.
 - Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative slack in either
   configuration; after layout the slack will be smaller. Test-mode timing of
