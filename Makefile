@@ -50,5 +50,9 @@ pnr:
 	@BLOCKS='$(BLOCKS)' NUM_CORES='$(or $(NUM_CORES),3)' PNR_GLS='$(or $(PNR_GLS),1)' \
 	  bash syn/run_pnr.sh
 
+# coverage: RTL line and branch coverage, cover points and corner-case cover properties of the
+# runs of make test (COV_REUSE=1: the runs of the last make test; without, it runs make test's
+# runs first); closes with "N passed, N failed" (doc/testplan.rst, "Coverage").
+.PHONY: coverage
 coverage:
-	@bash dv/scripts/run_coverage.sh
+	@COV_REUSE='$(COV_REUSE)' bash dv/scripts/run_coverage.sh

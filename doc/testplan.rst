@@ -2424,15 +2424,51 @@ test compiles follows from its file list:
 Cover points
 ------------
 
+``make coverage`` (``dv/scripts/run_coverage.sh``, run by ``.ci/run`` after ``make test``)
+measures three things on the runs of ``make test``: every bench of ``make test`` is built with
+``--coverage-line --coverage-user +define+VG_COVERAGE`` and every run writes its coverage data
+file (``dv/tests/README.rst``, "Coverage"); the data files of all passing runs of every unit and
+top-level test (both configurations, the FEC included) are merged with ``verilator_coverage``
+into ``build/coverage/merged.dat``, and ``dv/scripts/cov_report.py`` reads the merged file. All
+figures are read from the data files, never from ``get_coverage()`` (which returns 0 in this
+Verilator). ``make coverage`` fails on a registered run missing from the results of ``make
+test``, a passing run without a data file, a failed merge, an unparsed line or unknown point
+kind in the data, a unit folder of ``rtl/`` without points, a stale exclusion, any checked bin or
+corner property not hit, or a line or branch figure under its target.
+
+RTL line and branch figures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A *point* is one counter that Verilator's ``--coverage-line`` places in a file under ``rtl/``,
+  identified by its file, line, column, type and kind; the counts of all instances of the
+  module in all merged runs are taken together, and the point is hit when any of them is
+  above 0. Generate branches that no configuration elaborates have no points.
+- *Line* figure: the points of type ``line``: kind ``block`` (one statement block), ``case``
+  (one case item, default included) and ``elsif`` (the first arm of an ``if`` whose ``else``
+  is an ``if``).
+- *Branch* figure: every arm of every ``if``, ``case`` and ``?:`` that Verilator counts: the
+  points of type ``branch`` (kinds ``if`` and ``else``, the ``else`` also where the source has
+  none; ``cond_then`` and ``cond_else`` of a ``?:``) plus the ``case`` and ``elsif`` points
+  above, which are counted in both figures.
+- Exclusions: only in ``dv/coverage/exclusions.txt``, one line each with its kind and reason;
+  a kind is ``tech-model`` (a simulation model of a technology cell) or ``unreachable-param``
+  (a branch no shipped parameter set can take), never a branch that no test happened to reach.
+  An entry that matches no point or whose line no longer reads its text fails.
+- Targets: 90 % of the points of each figure over all of ``rtl/`` (the requirements' coverage
+  figure), printed per unit (folder of ``rtl/``) and in total; the per-unit figures have no
+  target of their own.
+- The testbench (``dv/``) has no line or branch points (``dv/coverage/coverage.vlt``).
+
+Covergroups
+~~~~~~~~~~~
+
 Covergroups are in ``dv/coverage/vg_coverage.svh`` (class ``vg_coverage``), sampled by the
 top-level environment (frames predicted by the model, register accesses), the host RX
 scoreboard (tail drops) and the coverage monitor ``vg_cov_monitor`` (host streams, both line
-directions, resets), which runs only in builds with ``+define+VG_COVERAGE``. Their data are
-written only by the ``--coverage-user`` builds of ``make coverage``
-(``dv/scripts/run_coverage.sh``), which runs the tests of ``tb_vg_top`` and ``tb_vg_txpath``
-and checks that every listed bin of the points marked "checked" below is hit at least once over
-all passing runs. The common cell and PCS unit benches have no covergroup. ``make coverage`` is
-not part of CI, and no coverage result is given here.
+directions, resets), which runs in the builds with ``+define+VG_COVERAGE`` (every build of
+``make test``). ``make coverage`` checks that every listed bin of the points marked "checked"
+below is hit at least once over all passing runs. The common cell and PCS unit benches have no
+covergroup.
 
 .. list-table::
    :header-rows: 1
@@ -2521,6 +2557,62 @@ not part of CI, and no coverage result is given here.
 
 ``vg_rxcls_sva`` also holds two cover properties (the command FIFOs together holding two and
 three commands); ``make coverage`` does not check them.
+
+Corner-case cover properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The corner cases of the requirements are SVA cover properties in
+``dv/coverage/vg_cov_corner.sv``, bound into ``vg_tsn_mac`` by ``dv/coverage/cov_bind.sv`` in
+every build of ``tb_vg_top`` and ``tb_vg_txpath``, on the signals the unit pages name. ``make
+coverage`` reads each property's count from the merged data and, from each run's data file,
+the tests that hit it; every property must be hit. "On the line" means that the merge has the
+mPacket in progress (``vg_txmm``: its last word not yet handed to the framer).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - property
+     - corner case (requirements, "Corner cases")
+     - tests that hit it
+   * - ``c_exp_rest_short_afs0`` .. ``_afs3``
+     - an express frame ready while a cuttable preemptable mPacket is on the line with fewer
+       than 64 octets of its frame left, at ``ADD_FRAG_SIZE`` 0, 1, 2 and 3
+     - see "Coverage results"
+   * - ``c_gate_close_in_frag``
+     - the gate of the class of the preemptable mPacket on the line closes
+     - see "Coverage results"
+   * - ``c_gcl_switch_in_frag``
+     - the list switch at ConfigChangeTime (``GCL`` switched event) while a preemptable
+       mPacket is on the line
+     - see "Coverage results"
+   * - ``c_os_in_deletion``, ``c_os_deleted``
+     - sequence ordered-set columns reach the deletion stage of the rate adapter while its
+       FIFO is at the high mark (RX PMA clock faster, +100 ppm); one of them deleted
+     - see "Coverage results"
+   * - ``c_os_at_insertion``
+     - an idle word inserted while the FIFO head holds an ordered set (RX PMA clock slower,
+       -100 ppm)
+     - see "Coverage results"
+   * - ``c_lock_loss_in_frag``, ``c_hi_ber_in_frag``
+     - a continuation fragment of an open reassembly ended with an error while block lock is
+       lost, or while hi_ber is set with lock
+     - see "Coverage results"
+   * - ``c_q_drain_pause``
+     - a class paused by a received PAUSE/PFC frame while the quiesce sequencer drains
+     - see "Coverage results"
+   * - ``c_q_req_tx_mid_frame``, ``c_q_req_rx_mid_frame``
+     - the quiesce request reaches the sequencer with a TX mPacket in progress, or with an RX
+       frame between its first and last word at the RX MAC output
+     - see "Coverage results"
+   * - ``c_q_drain_sof_wake``, ``c_q_drain_wake_wr``
+     - an RX start-of-frame wake, or a ``PWR_WAKE`` write, while the sequencer drains
+     - see "Coverage results"
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+Not yet measured on this tree.
 
 Statistics
 ----------
@@ -2742,5 +2834,5 @@ These features of the specification have no test:
   FIFO with both clocks free, the skid buffer, one clock-gate enable register and the quiesce
   sequencer (``dv/formal/README.rst``); no arbiter, credit counter or page accounting has a
   proof yet.
-* Coverage in CI: ``make coverage`` (functional cover points above, RTL line and branch
-  coverage with the 90 % target) is not part of CI.
+* Coverage: ``make coverage`` runs in CI on the runs of ``make test`` ("Cover points"); its
+  results are under "Coverage results".

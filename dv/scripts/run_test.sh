@@ -40,11 +40,20 @@ if [ -z "$top" ] || [ -z "$files" ]; then
   exit 2
 fi
 broot="${VG_BUILD_DIR:-build/test}"
+# Coverage (dv/tests/README.rst, "Coverage"): every bench is built with Verilator's line and
+# user coverage and the environment's coverage monitor, and every run writes its data file
+# next to its log, so that make coverage merges the runs of make test. VG_COVERAGE=0 builds
+# without (another build folder key), for a run that needs no coverage data.
+cov="${VG_COVERAGE:-1}"
+cov_args=""
+[ "$cov" = "0" ] ||
+  cov_args="--coverage-line --coverage-user +define+VG_COVERAGE dv/coverage/coverage.vlt"
 # The key: the words of the top module, files and arguments, so that blanks do not matter (the
 # shell splits them into the same Verilator arguments). run_all.sh groups tests the same way.
 read -r -a fwords <<< "$files"
 read -r -a awords <<< "$args"
 key="$(printf '%s\n' "$top" "${fwords[*]}" "${awords[*]}" | sha1sum | cut -c1-12)"
+[ -n "$cov_args" ] || key="${key}_nocov"
 # ccache, where installed, keeps the C++ objects that benches have in common (the Verilator
 # runtime, the DPI-C files) in $VG_BUILD_DIR/ccache; OBJCACHE= (empty) turns it off.
 # Depend mode: ccache reads the compiler's -MMD output instead of running the preprocessor.
@@ -85,13 +94,19 @@ if [ "$mode" != prebuilt ]; then
       # less CPU time than the split files with their precompiled headers. Under run_all.sh
       # the C++ build takes its jobs from the make job server (Verilator passes no -j then);
       # -j 4 sets the threads of the Verilation itself.
+      # With coverage the construction code holds one insert call per point and instance (about
+      # 16,000 in one function of the gateway bench), which gcc at -O1 in one file takes most of
+      # the build on: coverage builds compile the split files in parallel, the construction
+      # ("slow") code at -O0 (it runs once).
+      mkflags="OPT_FAST=-O1 VM_PARALLEL_BUILDS=0"
+      [ -n "$cov_args" ] && mkflags="OPT_FAST=-O1 OPT_SLOW=-O0 VM_PARALLEL_BUILDS=1"
       # shellcheck disable=SC2086
       verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
         --x-initial unique --x-assign unique \
         -Irtl/include -Idv -Idv/sva -Idv/agents -Idv/model -Idv/scoreboard -Idv/env \
         --top-module "$top" -Mdir "$bdir/obj" -o "V${top}" -j 4 \
-        -MAKEFLAGS "OPT_FAST=-O1 VM_PARALLEL_BUILDS=0" \
-        $args $files > "$bdir/build.log" 2>&1 \
+        -MAKEFLAGS "$mkflags" \
+        $cov_args $args $files > "$bdir/build.log" 2>&1 \
         || { tail -n 30 "$bdir/build.log"; rm -f "$bin"; exit 3; }
       cpu_mark
       awk -v s=$((SECONDS - t0)) -v a="$c0" -v b="$cpu_secs" \
@@ -116,12 +131,16 @@ if [ ! -x "$bin" ]; then
   exit 3
 fi
 log="$broot/${test}/run_seed${seed}.log"
+dat="$broot/${test}/run_seed${seed}.dat"
+rm -f "$dat"
+covplus=""
+[ -n "$cov_args" ] && covplus="+verilator+coverage+file+${dat}"
 t0=$SECONDS
 cpu_mark
 c0="$cpu_secs"
 # shellcheck disable=SC2086
 timeout 900 "$bin" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-  +seed="$seed" $plusargs > "$log" 2>&1
+  +seed="$seed" $covplus $plusargs > "$log" 2>&1
 rc=$?
 secs=$((SECONDS - t0))
 cpu_mark

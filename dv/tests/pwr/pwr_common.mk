@@ -1,5 +1,7 @@
-# Files and options of the power tests: the top-level testbench files with the power test
-# package in place of the top-level one. Recursive assignments: the fragments of dv/tests/top,
-# which define VG_TOP_TB_FILES, are read after this folder.
-PWR_TB_FILES = $(subst dv/tests/top/vg_top_tests_pkg.sv,dv/tests/pwr/vg_pwr_tests_pkg.sv,$(VG_TOP_TB_FILES))
-PWR_TB_ARGS  = $(VG_TOP_TB_ARGS) -Idv/tests/pwr
+# Files and options of the power tests: the one bench of tb_vg_top (top_common.mk), whose test
+# package includes this folder's tests (vg_pwr_tests.svh, vg_pwr_rev_tests.svh) and which binds
+# the power tests' probes in every build. Recursive assignments: the fragments of dv/tests/top,
+# which define VG_TOP_TB_FILES, are read after this folder. The other variables of this folder
+# (PWR_MIX_, PWR_REV_, PWR_WAKE_) name the same bench.
+PWR_TB_FILES = $(VG_TOP_TB_FILES)
+PWR_TB_ARGS  = $(VG_TOP_TB_ARGS)

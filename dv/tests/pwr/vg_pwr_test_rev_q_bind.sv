@@ -1,6 +1,6 @@
 // Holder of the quiesce wake-sweep probe (vg_pwr_test_rev_q_if.sv), bound into vg_pwr below;
-// it hands the probe to the tests (vg_pwr_rev_q_probe::vif in the review test package
-// vg_pwr_rev_tests_pkg.sv). Compiled by the fragments of pwr_rev_common.mk.
+// it hands the probe to the tests (vg_pwr_rev_q_probe::vif in vg_pwr_probe_pkg). Compiled in
+// every build of tb_vg_top (VG_TOP_PROBE_FILES, dv/tests/top/top_common.mk); it only observes.
 module vg_pwr_test_rev_q_bind (
     input logic clk_core,
     input logic q_req_sync,
@@ -15,7 +15,7 @@ module vg_pwr_test_rev_q_bind (
       .sof_wake  (sof_wake)
   );
 
-  initial vg_top_tests_pkg::vg_pwr_rev_q_probe::vif = u_if;
+  initial vg_pwr_probe_pkg::vg_pwr_rev_q_probe::vif = u_if;
 endmodule
 
 bind vg_pwr vg_pwr_test_rev_q_bind u_pwr_test_rev_q_bind (

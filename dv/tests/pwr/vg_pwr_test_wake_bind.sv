@@ -1,7 +1,6 @@
 // Holder of the wake probe (vg_pwr_test_wake_if.sv), bound into vg_tsn_mac below: it hands the
-// probe to the wake tests (vg_pwr_wake_probe::vif in the power test package). Compiled only by
-// the wake-margin fragments (dv/tests/pwr/pwr_wake_margin_*.mk,
-// sensor_pwr_wake_margin_10g.mk), which also define VG_PWR_WAKE_PROBE for the package.
+// probe to the wake tests (vg_pwr_wake_probe::vif in vg_pwr_probe_pkg). Compiled in every build
+// of tb_vg_top (VG_TOP_PROBE_FILES, dv/tests/top/top_common.mk); it only observes.
 module vg_pwr_test_wake_bind (
     // clocks
     input logic        clk_core,
@@ -28,7 +27,7 @@ module vg_pwr_test_wake_bind (
       .sof_toggle(sof_toggle)
   );
 
-  initial vg_top_tests_pkg::vg_pwr_wake_probe::vif = u_if;
+  initial vg_pwr_probe_pkg::vg_pwr_wake_probe::vif = u_if;
 endmodule
 
 bind vg_tsn_mac vg_pwr_test_wake_bind u_pwr_test_wake_bind (

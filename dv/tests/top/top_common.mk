@@ -1,8 +1,11 @@
-# Files and options shared by the top-level tests of vg_tsn_mac (tb_vg_top, +TEST=<name>).
+# Files and options of the one bench of the top-level tests of vg_tsn_mac (tb_vg_top,
+# +TEST=<name>): the test package dv/tests/top/vg_top_tests_pkg.sv holds every test group that
+# runs on tb_vg_top (top, rxpath, fc, preempt, pwr), so all their fragments share one build per
+# configuration (-GCFG=0, -GCFG=1; dv/tests/README.rst, "Top-level benches").
 VG_TOP_TB_FILES = -f rtl/vg_tsn_mac.f -f rtl/common/tech/sim/sim_models.f \
   dv/env/vg_dv_pkg.sv dv/agents/vg_clk_if.sv dv/agents/vg_axis_if.sv dv/agents/vg_apb_if.sv \
   dv/agents/vg_pma_if.sv dv/agents/vg_misc_if.sv dv/agents/vg_ptp_if.sv \
-  dv/tests/top/vg_top_tests_pkg.sv \
+  $(VG_TOP_PROBE_FILES) dv/tests/top/vg_top_tests_pkg.sv \
   dv/tests/top/tb_vg_top.sv dv/model/vg_crc_dpi.c \
   dv/sva/vg_async_fifo_sva.sv dv/sva/vg_sync_fifo_sva.sv dv/sva/vg_skid_buf_sva.sv \
   dv/sva/vg_cdc_handshake_sva.sv dv/sva/vg_cdc_pulse_sva.sv dv/sva/common_bind.sv \
@@ -19,5 +22,15 @@ VG_IF_SVA_FILES = dv/sva/if/vg_if_txq_ctx_sva.sv dv/sva/if/vg_if_tsel_grant_sva.
   dv/sva/if/vg_if_axis_rx_sva.sv dv/sva/if/vg_if_rb_win_sva.sv \
   dv/sva/if/vg_if_rb_bridge_sva.sv dv/sva/if/if_bind.sv \
   dv/sva/if/vg_if_mmctl_sva.sv dv/sva/if/vg_if_fcsrc_sva.sv dv/sva/if/mm_bind.sv
+# Corner-case cover properties of the requirements (dv/coverage, test plan "Cover points").
+VG_TOP_TB_FILES += dv/coverage/vg_cov_corner.sv dv/coverage/cov_bind.sv
 VG_TOP_TB_FILES += dv/agents/vg_pwr_if.sv dv/sva/vg_pwr_gate_sva.sv dv/sva/vg_pwr_q_sva.sv dv/sva/vg_pwr_xfer_sva.sv dv/sva/vg_pwr_hs_sva.sv dv/sva/pwr_bind.sv
-VG_TOP_TB_ARGS = --timescale 1ps/1fs -Idv/coverage -Idv/tests/top -LDFLAGS -lz
+# Probes of the power tests, bound in every build of tb_vg_top (before the test package, which
+# imports their holder package): they only read design signals (interfaces that count edges and
+# pulses), so the design is the same with them.
+VG_TOP_PROBE_FILES = dv/tests/pwr/vg_pwr_test_wake_if.sv dv/tests/pwr/vg_pwr_test_rev_q_if.sv \
+  dv/tests/pwr/vg_pwr_test_rev_q_gcl_if.sv dv/tests/pwr/vg_pwr_probe_pkg.sv \
+  dv/tests/pwr/vg_pwr_test_wake_bind.sv dv/tests/pwr/vg_pwr_test_rev_q_bind.sv \
+  dv/tests/pwr/vg_pwr_test_rev_q_gcl_bind.sv
+VG_TOP_TB_ARGS = --timescale 1ps/1fs -Idv/coverage -Idv/tests/top -Idv/tests/rxpath \
+  -Idv/tests/fc -Idv/tests/preempt -Idv/tests/pwr -LDFLAGS -lz

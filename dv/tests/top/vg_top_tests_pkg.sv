@@ -1,8 +1,13 @@
-// Top-level tests of vg_tsn_mac, one class per included file, and make_test() that maps the
-// +TEST= name to a test object.
+// The one test package of tb_vg_top: the top-level tests of vg_tsn_mac (one class per included
+// file, make_top_test()) and the test groups that run on the same bench, each a list of its
+// classes and its own make_<group>_test() in dv/tests/<group>/vg_<group>_tests.svh, included in
+// the order in which they build on each other. make_test() maps the +TEST= name to a test object
+// through the groups in turn. Every test of every group runs on one build of tb_vg_top per
+// configuration (dv/tests/README.rst, "Top-level benches").
 package vg_top_tests_pkg;
   timeunit 1ps; timeprecision 1fs;
   import vg_dv_pkg::*;
+  import vg_pwr_probe_pkg::*;
   `include "vg_test_base.svh"
   `include "vg_test_apb_regs.svh"
   `include "vg_test_reset_init.svh"
@@ -23,7 +28,7 @@ package vg_top_tests_pkg;
   `include "vg_test_fec.svh"
   `include "vg_test_stats_reset.svh"
 
-  function automatic vg_test_base make_test(string name, vg_env env);
+  function automatic vg_test_base make_top_test(string name, vg_env env);
     vg_test_apb_regs   t_apb;
     vg_test_reset_init t_rst;
     vg_test_loopback   t_lb;
@@ -91,5 +96,24 @@ package vg_top_tests_pkg;
       "stats_reset_25g": begin t_srst = new(name, env, 1'b1); return t_srst; end
       default: return null;
     endcase
+  endfunction
+
+  // The groups that share the bench (their folders are on the include path of VG_TOP_TB_ARGS).
+  `include "vg_rxpath_tests.svh"
+  `include "vg_fc_tests.svh"
+  `include "vg_preempt_tests.svh"
+  `include "vg_pwr_tests.svh"
+  `include "vg_pwr_rev_tests.svh"
+
+  // The test of a +TEST= name, from the first group that knows it; null for an unknown name.
+  function automatic vg_test_base make_test(string name, vg_env env);
+    vg_test_base t;
+    t = make_top_test(name, env);
+    if (t == null) t = make_rxpath_test(name, env);
+    if (t == null) t = make_fc_test(name, env);
+    if (t == null) t = make_preempt_test(name, env);
+    if (t == null) t = make_pwr_test(name, env);
+    if (t == null) t = make_pwr_rev_test(name, env);
+    return t;
   endfunction
 endpackage

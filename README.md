@@ -116,6 +116,7 @@ The test command (what `.ci/run` calls after installing its packages):
 
 ```
 make lint test elab formal
+make coverage COV_REUSE=1
 ```
 
 - `make lint`: Verilator `-Wall` and slang on both configurations (waivers with reasons in
@@ -130,12 +131,17 @@ make lint test elab formal
   with both clocks free, skid buffer, one clock-gate enable register, the quiesce sequencer;
   `dv/formal/README.rst`), task by task; an undecided proof fails. Closes with `N passed, N
   failed`.
+- `make coverage`: every bench of `make test` is built with `--coverage-line --coverage-user`
+  and each run writes its coverage data file; `make coverage COV_REUSE=1` merges the data of
+  the passing runs of the last `make test` (every unit and top-level test, both
+  configurations) with `verilator_coverage` and checks RTL line and branch coverage of `rtl/`
+  (90 % each, per unit and in total; exclusions in `dv/coverage/exclusions.txt`), the test
+  plan's covergroup cover points and the corner-case cover properties
+  (`dv/coverage/vg_cov_corner.sv`); closes with `N passed, N failed`. Without `COV_REUSE=1`
+  it runs every test first. Definitions in `doc/testplan.rst`, "Cover points".
 
 Outside CI (each fails when it cannot run; see `syn/README.rst` and `doc/testplan.rst`):
 
-- `make coverage`: the top-level and TX-path tests with `--coverage-user --coverage-line`;
-  checks every test-plan cover point and 90% of RTL lines and branches. About 11 minutes on
-  4 cores.
 - `make synth` (`CFG=sensor` for the sensor port): flow synthesis and OpenSTA at the slow
   corner on the synthesized netlist.
 - `make pnr`: the OpenROAD flow on the sensor-port configuration, unit by unit (`BLOCKS`, for
@@ -381,10 +387,7 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   reach 25G line rate for short frames; with a 64-bit host bus the host side carries at most
   16 Gb/s. The host FIFO depths are chosen from the host bus width inside the units rather
   than passed from the configuration wrappers.
-- CI: the top-level, RX-path, flow-control, preemption and power groups each build their
-  own `tb_vg_top` per configuration because each compiles its own test package (one package
-  would save about 8 builds); long sweeps run on one seed. `make coverage` and the 30-mutant
-  campaign are not run by CI (`dv/tests/stats/run_mutants.sh` runs four planted bugs by
+- CI: long sweeps run on one seed. The 30-mutant campaign is not run by CI (`dv/tests/stats/run_mutants.sh` runs four planted bugs by
   hand; the power checkers' planted bugs are listed in the test plan and `dv/formal/README.rst`).
 - Random stimulus depends on the build: a seed reproduces a run only with the same sources.
 - Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative slack in either
