@@ -769,8 +769,11 @@ Checkers common to these tests:
        frame count; a first fragment of 44 octets with its mCRC; loss of block lock inside a
        continuation (40 invalid sync headers), its last fragment after the relock; hi_ber
        between the fragments of an open reassembly (an invalid header every fifth block, 20 in
-       all, ``PRX_BER_TIMER_25G`` 5000), its last fragment after hi_ber clears. Each case is
-       followed by whole express and preemptable frames. The host RX scoreboard expects
+       all, ``PRX_BER_TIMER_25G`` 5000), its last fragment after hi_ber clears; hi_ber inside
+       a continuation fragment of an open reassembly (15 invalid headers one in five blocks
+       while it waits, hi_ber checked clear, the 16th 20 blocks into the continuation,
+       ``PRX_BER_TIMER_25G`` 20000; ``PRX_HI_BER_EVENTS`` exactly 1 for it; the frame
+       discarded). Each case is followed by whole express and preemptable frames. The host RX scoreboard expects
        exactly the delivered frames (no octet of a discarded one); the statistics counters
        ``MM_ASM_OK``, ``MM_ASM_ERR``, ``MM_SMD_ERR``, ``MM_FRAG_RX`` and the sum of the two
        error counters from the event table of the RX MAC page; ``PRX_LOCK_LOSSES`` and
@@ -2734,8 +2737,8 @@ a kill).
 * Loss of block lock or hi_ber in the middle of a reassembly: lock loss and hi_ber in the
   middle of a frame are in ``rx_errors`` and ``rx_errors_10g``; in a reassembly in
   ``preempt_rx_errors_25g`` (lock loss inside a continuation fragment, hi_ber between the
-  fragments of an open reassembly; the partial frame never reaches the host, the next frames
-  are whole).
+  fragments of an open reassembly and inside a continuation fragment; the partial frame never
+  reaches the host, the next frames are whole).
 * Quiesce racing with PFC pause, mid-frame traffic or a wake event: ``pwr_quiesce_race_25g``
   ("Power"); a partner frame during the drain
   (a wake event) and the other deny cases in ``pwr_quiesce_deny_25g``.

@@ -15,7 +15,11 @@
 //  continuation fragment (40 consecutive invalid sync headers), the last fragment sent after
 //  the relock; hi_ber while a reassembly is open, between its fragments (an invalid sync header
 //  every fifth block, 20 in all, with PRX_BER_TIMER_25G shortened to 5000 cycles), the last
-//  fragment sent after hi_ber has cleared. Counters from the register map and the RX MAC page
+//  fragment sent after hi_ber has cleared; hi_ber inside a continuation fragment of an open
+//  reassembly (15 invalid sync headers, one in five blocks, while it waits between fragments,
+//  below the PRX_BER_THRESH of 16; the 16th 20 blocks into the continuation, with
+//  PRX_BER_TIMER_25G at 20000 cycles), the fragment discarded, PRX_HI_BER_EVENTS exactly 1 for
+//  it and hi_ber not set before it. Counters from the register map and the RX MAC page
 //  ("Merge and reassembly"): the statistics counters MM_ASM_OK, MM_ASM_ERR, MM_SMD_ERR,
 //  MM_FRAG_RX, and their sum ASM_ERR + SMD_ERR (the RX MAC's former FRAG_ERR count, one per
 //  ASM_ERR or SMD_ERR event), PRX_LOCK_LOSSES and PRX_HI_BER_EVENTS at
@@ -222,6 +226,43 @@ class vg_pre_test_rx extends vg_pre_test_base;
     wait_partner_idle();
   endtask
 
+  // hi_ber inside a continuation fragment of an open reassembly (requirements, "Corner cases").
+  // The BER count must reach the threshold (PRX_BER_THRESH, reset value 16) inside the
+  // continuation: 15 spaced invalid headers while the reassembly waits, the 16th inside the
+  // fragment. The timer period (20000 cycles) is long against the ~200 cycles of the case, so
+  // that a period boundary inside it (which would restart the count) is unlikely; the check of
+  // PRX_HI_BER_EVENTS then fails the run. The invalid block ends the fragment with an error:
+  // the frame is discarded (one ASM_ERR or SMD_ERR event), no octet reaches the host.
+  task case_hi_ber_in_frag();
+    vg_frame   p = full(3, 1400);
+    bit [31:0] v;
+    env.reg_read(16'h2030, v);  // PRX_HI_BER_EVENTS (read-clear): the rise of case_hi_ber
+    if (v < 1) fail("PRX_HI_BER_EVENTS 0 after 20 invalid sync headers");
+    env.reg_write(16'h200c, 32'd20000);  // PRX_BER_TIMER_25G
+    env.g_core.wait_cycles(200);
+    send(frag(p, 0, 200, SMD_S[0], 1'b0, 0, 1'b0));
+    wait_partner_idle();
+    for (int i = 0; i < 15; i++) begin
+      longint b0 = env.serdes.lp.blocks;
+      env.serdes.lp.force_bad_sh = 1;
+      while (env.serdes.lp.blocks < b0 + 5) @(posedge env.serdes.vif.rx_clk);
+    end
+    env.g_core.wait_cycles(50);
+    env.reg_read(16'h0028, v);  // LINK_STATUS
+    if (v[1]) fail($sformatf("LINK_STATUS 0x%02x: hi_ber set after 15 invalid headers", v));
+    send(frag(p, 200, 0, SMD_C[0], 1'b1, FCNT[0], 1'b1));
+    wait_into_frame(0, 20);
+    env.serdes.lp.force_bad_sh = 1;
+    asm_err++;
+    wait_partner_idle();
+    env.reg_read(16'h2030, v);
+    if (v != 1) fail($sformatf("PRX_HI_BER_EVENTS %0d after the 16th invalid header, not 1", v));
+    wait_link(300);
+    good_three(0);
+    whole_pair(11);
+    wait_partner_idle();
+  endtask
+
   virtual task run();
     bit [31:0] v;
     setup(vg_serdes::PARTNER);
@@ -235,6 +276,7 @@ class vg_pre_test_rx extends vg_pre_test_base;
     cases_a();
     case_lock_loss();
     case_hi_ber();
+    case_hi_ber_in_frag();
     env.g_core.wait_cycles(3000);
     stat_expect(STAT_MM_ASM_OK, asm_ok, "MM_ASM_OK");
     stat_expect(STAT_MM_ASM_ERR, asm_err, "MM_ASM_ERR");
@@ -251,8 +293,6 @@ class vg_pre_test_rx extends vg_pre_test_base;
     end
     env.reg_read(16'h2028, v);
     if (v < 1) fail("PRX_LOCK_LOSSES 0 after 40 invalid sync headers");
-    env.reg_read(16'h2030, v);
-    if (v < 1) fail("PRX_HI_BER_EVENTS 0 after 20 invalid sync headers");
     $display("INFO  %0d frames expected at the host RX", n_deliver);
     env.mpkt.report();
     if (env.sb_rx.report() != 0) fail("host RX scoreboard");
