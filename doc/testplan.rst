@@ -769,16 +769,24 @@ Checkers common to these tests:
        frame count; a first fragment of 44 octets with its mCRC; loss of block lock inside a
        continuation (40 invalid sync headers), its last fragment after the relock; hi_ber
        between the fragments of an open reassembly (an invalid header every fifth block, 20 in
-       all, ``PRX_BER_TIMER_25G`` 5000), its last fragment after hi_ber clears; hi_ber inside
-       a continuation fragment of an open reassembly (15 invalid headers one in five blocks
-       while it waits, hi_ber checked clear, the 16th 20 blocks into the continuation,
-       ``PRX_BER_TIMER_25G`` 20000; ``PRX_HI_BER_EVENTS`` exactly 1 for it; the frame
-       discarded). Each case is followed by whole express and preemptable frames. The host RX scoreboard expects
+       all, ``PRX_BER_TIMER_25G`` 5000), its last fragment after hi_ber clears. Each case is
+       followed by whole express and preemptable frames. The host RX scoreboard expects
        exactly the delivered frames (no octet of a discarded one); the statistics counters
        ``MM_ASM_OK``, ``MM_ASM_ERR``, ``MM_SMD_ERR``, ``MM_FRAG_RX`` and the sum of the two
        error counters from the event table of the RX MAC page; ``PRX_LOCK_LOSSES`` and
        ``PRX_HI_BER_EVENTS`` at least 1;
        hi_ber set and block lock kept after the spaced headers.
+     - none
+     - none
+   * - receive side: hi_ber inside a fragment (requirements' corner case)
+     - ``preempt_rx_hiber_frag_25g`` (gateway at 25G, link partner), seeds 1 and 2
+     - The crafted mPackets of ``preempt_rx_errors_25g``: a first fragment of a 1400-octet
+       frame, then 15 invalid sync headers one in five blocks while the reassembly waits
+       (``PRX_BER_THRESH`` 16, ``PRX_BER_TIMER_25G`` 20000; hi_ber checked clear), then the
+       continuation with the 16th invalid header 20 blocks into it, so that hi_ber rises inside
+       the fragment; the frame discarded (no octet at the host), a good three-fragment frame
+       and whole frames after the link returns; ``PRX_HI_BER_EVENTS`` 0 before the case and
+       exactly 1 after it, the statistics counters as in ``preempt_rx_errors_25g``.
      - none
      - none
    * - express start in the other modes
@@ -2573,49 +2581,135 @@ mPacket in progress (``vg_txmm``: its last word not yet handed to the framer).
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 56 20
+   :widths: 22 48 30
 
    * - property
      - corner case (requirements, "Corner cases")
-     - tests that hit it
+     - hit by (runs of this tree, see "Coverage results")
    * - ``c_exp_rest_short_afs0`` .. ``_afs3``
      - an express frame ready while a cuttable preemptable mPacket is on the line with fewer
        than 64 octets of its frame left, at ``ADD_FRAG_SIZE`` 0, 1, 2 and 3
-     - see "Coverage results"
+     - afs0: ``preempt_sw_hold_25g``, ``sensor_preempt_sw_hold_10g``, ``gcl_preempt_25g``;
+       afs1..3: ``preempt_latency_afs1_25g``, ``_afs2_25g``, ``_afs3_25g`` (one each)
    * - ``c_gate_close_in_frag``
      - the gate of the class of the preemptable mPacket on the line closes
-     - see "Coverage results"
+     - not hit (``gcl_preempt_25g`` seed 1 and the other runs listed): a hole, no test yet
    * - ``c_gcl_switch_in_frag``
-     - the list switch at ConfigChangeTime (``GCL`` switched event) while a preemptable
-       mPacket is on the line
-     - see "Coverage results"
+     - the list switch at ConfigChangeTime (the selector's switched event) while a
+       preemptable mPacket is on the line
+     - not hit (as above): a hole, no test yet
    * - ``c_os_in_deletion``, ``c_os_deleted``
      - sequence ordered-set columns reach the deletion stage of the rate adapter while its
        FIFO is at the high mark (RX PMA clock faster, +100 ppm); one of them deleted
-     - see "Coverage results"
+     - ``rx_ppm``, ``fec_ptp_ts_25g``, ``preempt_sw_hold_25g``, ``loopback_25g`` and most
+       gateway runs
    * - ``c_os_at_insertion``
      - an idle word inserted while the FIFO head holds an ordered set (RX PMA clock slower,
        -100 ppm)
-     - see "Coverage results"
+     - ``rx_ppm``, ``fec_ptp_ts_25g``
    * - ``c_lock_loss_in_frag``, ``c_hi_ber_in_frag``
      - a continuation fragment of an open reassembly ended with an error while block lock is
        lost, or while hi_ber is set with lock
-     - see "Coverage results"
+     - ``preempt_rx_errors_25g`` seeds 1 and 2, both properties, in a build that ran the
+       hi_ber-inside-a-fragment case after its own cases (that case is now the test
+       ``preempt_rx_hiber_frag_25g``); which of its two hi_ber cases hit
+       ``c_hi_ber_in_frag`` was not separated
    * - ``c_q_drain_pause``
-     - a class paused by a received PAUSE/PFC frame while the quiesce sequencer drains
-     - see "Coverage results"
+     - a class's pause rising (a received PAUSE/PFC taking effect) while the quiesce
+       sequencer drains
+     - not hit: in ``pwr_quiesce_race_25g`` the PFC frame that arrives during the drain
+       wakes the block at its start, so the sequencer has left DRAIN before the frame is
+       decoded; a request while a PFC frame is being received would reach it. A hole, no
+       test yet
    * - ``c_q_req_tx_mid_frame``, ``c_q_req_rx_mid_frame``
      - the quiesce request reaches the sequencer with a TX mPacket in progress, or with an RX
        frame between its first and last word at the RX MAC output
-     - see "Coverage results"
-   * - ``c_q_drain_sof_wake``, ``c_q_drain_wake_wr``
-     - an RX start-of-frame wake, or a ``PWR_WAKE`` write, while the sequencer drains
-     - see "Coverage results"
+     - TX: ``pwr_quiesce_race_25g``; RX: ``pwr_quiesce_race_25g``, ``pwr_quiesce_deny_25g``
+   * - ``c_q_drain_sof_wake``
+     - an RX start-of-frame wake while the sequencer drains
+     - ``pwr_quiesce_race_25g``, ``pwr_quiesce_deny_25g``
+   * - ``c_q_drain_wake_wr``
+     - a ``PWR_WAKE`` write while the sequencer drains
+     - ``pwr_quiesce_deny_25g``
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-Not yet measured on this tree.
+``make coverage`` has not run on the runs of a whole ``make test`` of this tree: the one ``make
+test`` (``VG_JOBS=4``, on the shared 8-core machine at a load of 25 to 30) had finished 8 of
+its 286 runs after 75 minutes (``cbs_25g`` seed 1, a known-issue test, reached the 900 s
+wall-clock limit there). The figures below are ``dv/scripts/cov_report.py`` on the merged data
+of 13 passing runs: the 7 of that ``make test`` (``preempt_sw_hold_25g`` seeds 1 and 2,
+``sensor_preempt_sw_hold_10g`` seeds 1 and 2, ``rx_ppm``, ``rx_ppm_10g``, ``fec_ptp_ts_25g``,
+seed 1 each unless named) and 6 runs of the same gateway binary started by hand for the corner
+properties (``pwr_quiesce_race_25g``, ``pwr_quiesce_deny_25g``, ``gcl_preempt_25g``,
+``preempt_latency_afs1_25g``, ``_afs2_25g``, ``_afs3_25g``, seed 1). They are lower bounds of
+the whole run only in so far as no other bench adds points (a generate branch that only another
+bench elaborates adds points); they are not the figure of ``make coverage``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - unit
+     - lines (points hit / points)
+     - branches
+   * - common
+     - 45 / 45, 100.0 %
+     - 76 / 76, 100.0 %
+   * - fec
+     - 102 / 104, 98.1 %
+     - 149 / 149, 100.0 %
+   * - pcs_rx
+     - 127 / 130, 97.7 %
+     - 201 / 213, 94.4 %
+   * - pcs_tx
+     - 92 / 106, 86.8 %
+     - 141 / 160, 88.1 %
+   * - pwr
+     - 79 / 87, 90.8 %
+     - 143 / 158, 90.5 %
+   * - rxcls
+     - 112 / 115, 97.4 %
+     - 272 / 286, 95.1 %
+   * - rxmac
+     - 106 / 113, 93.8 %
+     - 304 / 324, 93.8 %
+   * - rxra
+     - 69 / 70, 98.6 %
+     - 134 / 138, 97.1 %
+   * - stats
+     - 65 / 74, 87.8 %
+     - 135 / 160, 84.4 %
+   * - top
+     - no points (structural only)
+     - no points
+   * - tsel
+     - 279 / 310, 90.0 %
+     - 529 / 595, 88.9 %
+   * - tsu
+     - 71 / 80, 88.8 %
+     - 211 / 237, 89.0 %
+   * - txfr
+     - 147 / 167, 88.0 %
+     - 305 / 353, 86.4 %
+   * - txmm
+     - 62 / 65, 95.4 %
+     - 135 / 145, 93.1 %
+   * - txq
+     - 98 / 101, 97.0 %
+     - 334 / 371, 90.0 %
+   * - total
+     - 1454 / 1567, 92.79 %
+     - 3069 / 3365, 91.20 %
+
+Exclusions: the 12 points of the simulation models of the RAM macros (``tech-model``). Of the
+covergroup points, 9 of 22 checks pass on these 13 runs (the RX filter, error, PTP, TX mode,
+back-pressure, tail-drop, reset and register bins come from tests not among them). Corner
+properties: 13 of 16 hit (table above; ``c_lock_loss_in_frag`` and ``c_hi_ber_in_frag`` in the
+two runs of ``preempt_rx_errors_25g`` with the added case, which are not among the 13 merged
+runs because they failed on its new check); not hit: ``c_gate_close_in_frag``,
+``c_gcl_switch_in_frag``, ``c_q_drain_pause``.
 
 Statistics
 ----------
@@ -2737,8 +2831,8 @@ a kill).
 * Loss of block lock or hi_ber in the middle of a reassembly: lock loss and hi_ber in the
   middle of a frame are in ``rx_errors`` and ``rx_errors_10g``; in a reassembly in
   ``preempt_rx_errors_25g`` (lock loss inside a continuation fragment, hi_ber between the
-  fragments of an open reassembly and inside a continuation fragment; the partial frame never
-  reaches the host, the next frames are whole).
+  fragments of an open reassembly) and ``preempt_rx_hiber_frag_25g`` (hi_ber inside a
+  continuation fragment); the partial frame never reaches the host, the next frames are whole.
 * Quiesce racing with PFC pause, mid-frame traffic or a wake event: ``pwr_quiesce_race_25g``
   ("Power"); a partner frame during the drain
   (a wake event) and the other deny cases in ``pwr_quiesce_deny_25g``.

@@ -15,16 +15,18 @@
 //  continuation fragment (40 consecutive invalid sync headers), the last fragment sent after
 //  the relock; hi_ber while a reassembly is open, between its fragments (an invalid sync header
 //  every fifth block, 20 in all, with PRX_BER_TIMER_25G shortened to 5000 cycles), the last
-//  fragment sent after hi_ber has cleared; hi_ber inside a continuation fragment of an open
-//  reassembly (15 invalid sync headers, one in five blocks, while it waits between fragments,
-//  below the PRX_BER_THRESH of 16; the 16th 20 blocks into the continuation, with
-//  PRX_BER_TIMER_25G at 20000 cycles), the fragment discarded, PRX_HI_BER_EVENTS exactly 1 for
-//  it and hi_ber not set before it. Counters from the register map and the RX MAC page
+//  fragment sent after hi_ber has cleared. Counters from the register map and the RX MAC page
 //  ("Merge and reassembly"): the statistics counters MM_ASM_OK, MM_ASM_ERR, MM_SMD_ERR,
 //  MM_FRAG_RX, and their sum ASM_ERR + SMD_ERR (the RX MAC's former FRAG_ERR count, one per
 //  ASM_ERR or SMD_ERR event), PRX_LOCK_LOSSES and PRX_HI_BER_EVENTS at
 //  least 1.
+// preempt_rx_hiber_frag_25g (hiber_frag set): only hi_ber inside a continuation fragment of an
+//  open reassembly (15 invalid sync headers, one in five blocks, while it waits between
+//  fragments, below the PRX_BER_THRESH of 16, hi_ber checked clear; the 16th 20 blocks into the
+//  continuation, with PRX_BER_TIMER_25G at 20000 cycles): the fragment discarded, the next
+//  frames whole, PRX_HI_BER_EVENTS 0 before and exactly 1 after, the same counters.
 class vg_pre_test_rx extends vg_pre_test_base;
+  bit hiber_frag;
   int asm_ok = 0;
   int asm_err = 0;
   int smd_err = 0;
@@ -35,8 +37,9 @@ class vg_pre_test_rx extends vg_pre_test_base;
   localparam byte unsigned SMD_C[4] = '{8'h61, 8'h52, 8'h9e, 8'h2a};
   localparam byte unsigned FCNT[4] = '{8'he6, 8'h4c, 8'h7f, 8'hb3};
 
-  function new(vg_env env);
-    super.new("preempt_rx_errors_25g", env, 1'b1);
+  function new(vg_env env, string name = "preempt_rx_errors_25g");
+    super.new(name, env, 1'b1);
+    hiber_frag = name == "preempt_rx_hiber_frag_25g";
     watchdog_cycles = 4_000_000;
   endfunction
 
@@ -236,8 +239,8 @@ class vg_pre_test_rx extends vg_pre_test_base;
   task case_hi_ber_in_frag();
     vg_frame   p = full(3, 1400);
     bit [31:0] v;
-    env.reg_read(16'h2030, v);  // PRX_HI_BER_EVENTS (read-clear): the rise of case_hi_ber
-    if (v < 1) fail("PRX_HI_BER_EVENTS 0 after 20 invalid sync headers");
+    env.reg_read(16'h2030, v);  // PRX_HI_BER_EVENTS (read-clear)
+    if (v != 0) fail($sformatf("PRX_HI_BER_EVENTS %0d before the case, not 0", v));
     env.reg_write(16'h200c, 32'd20000);  // PRX_BER_TIMER_25G
     env.g_core.wait_cycles(200);
     send(frag(p, 0, 200, SMD_S[0], 1'b0, 0, 1'b0));
@@ -273,10 +276,13 @@ class vg_pre_test_rx extends vg_pre_test_base;
     // Express class 7 and 6, preemptable classes for the TX side (no TX traffic).
     env.reg_write(TSEL_PMAC_MAP, 32'h3f);
     stats_clear();
-    cases_a();
-    case_lock_loss();
-    case_hi_ber();
-    case_hi_ber_in_frag();
+    if (hiber_frag) begin
+      case_hi_ber_in_frag();
+    end else begin
+      cases_a();
+      case_lock_loss();
+      case_hi_ber();
+    end
     env.g_core.wait_cycles(3000);
     stat_expect(STAT_MM_ASM_OK, asm_ok, "MM_ASM_OK");
     stat_expect(STAT_MM_ASM_ERR, asm_err, "MM_ASM_ERR");
@@ -291,8 +297,12 @@ class vg_pre_test_rx extends vg_pre_test_base;
         fail($sformatf("MM_ASM_ERR + MM_SMD_ERR = %0d, expected %0d fragment errors", ae + se,
                        asm_err + smd_err));
     end
-    env.reg_read(16'h2028, v);
-    if (v < 1) fail("PRX_LOCK_LOSSES 0 after 40 invalid sync headers");
+    if (!hiber_frag) begin
+      env.reg_read(16'h2028, v);
+      if (v < 1) fail("PRX_LOCK_LOSSES 0 after 40 invalid sync headers");
+      env.reg_read(16'h2030, v);
+      if (v < 1) fail("PRX_HI_BER_EVENTS 0 after 20 invalid sync headers");
+    end
     $display("INFO  %0d frames expected at the host RX", n_deliver);
     env.mpkt.report();
     if (env.sb_rx.report() != 0) fail("host RX scoreboard");

@@ -51,6 +51,10 @@ function automatic vg_test_base make_preempt_test(string name, vg_env env);
       t_rx = new(env);
       return t_rx;
     end
+    "preempt_rx_hiber_frag_25g": begin
+      t_rx = new(env, name);
+      return t_rx;
+    end
     "preempt_latency_ct_25g": begin
       t_lm = new(env, name, 1'b1, 0);
       return t_lm;
