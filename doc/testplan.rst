@@ -786,7 +786,8 @@ Checkers common to these tests:
        continuation with the 16th invalid header 20 blocks into it, so that hi_ber rises inside
        the fragment; the frame discarded (no octet at the host), a good three-fragment frame
        and whole frames after the link returns; ``PRX_HI_BER_EVENTS`` 0 before the case and
-       exactly 1 after it, the statistics counters as in ``preempt_rx_errors_25g``.
+       exactly 1 after it, the statistics counters as in ``preempt_rx_errors_25g`` (passes,
+       seeds 1 and 2; ``c_hi_ber_in_frag`` hit in both).
      - none
      - none
    * - express start in the other modes
@@ -2610,10 +2611,9 @@ mPacket in progress (``vg_txmm``: its last word not yet handed to the framer).
    * - ``c_lock_loss_in_frag``, ``c_hi_ber_in_frag``
      - a continuation fragment of an open reassembly ended with an error while block lock is
        lost, or while hi_ber is set with lock
-     - ``preempt_rx_errors_25g`` seeds 1 and 2, both properties, in a build that ran the
-       hi_ber-inside-a-fragment case after its own cases (that case is now the test
-       ``preempt_rx_hiber_frag_25g``); which of its two hi_ber cases hit
-       ``c_hi_ber_in_frag`` was not separated
+     - lock: ``preempt_rx_errors_25g`` seeds 1 and 2 (in a build that also ran the
+       hi_ber-inside-a-fragment case after its cases); hi_ber: ``preempt_rx_hiber_frag_25g``
+       seeds 1 and 2
    * - ``c_q_drain_pause``
      - a class's pause rising (a received PAUSE/PFC taking effect) while the quiesce
        sequencer drains
@@ -2706,10 +2706,11 @@ bench elaborates adds points); they are not the figure of ``make coverage``.
 Exclusions: the 12 points of the simulation models of the RAM macros (``tech-model``). Of the
 covergroup points, 9 of 22 checks pass on these 13 runs (the RX filter, error, PTP, TX mode,
 back-pressure, tail-drop, reset and register bins come from tests not among them). Corner
-properties: 13 of 16 hit (table above; ``c_lock_loss_in_frag`` and ``c_hi_ber_in_frag`` in the
-two runs of ``preempt_rx_errors_25g`` with the added case, which are not among the 13 merged
-runs because they failed on its new check); not hit: ``c_gate_close_in_frag``,
-``c_gcl_switch_in_frag``, ``c_q_drain_pause``.
+properties: 13 of 16 hit (table above; ``c_lock_loss_in_frag`` in the two runs of
+``preempt_rx_errors_25g`` built with the added hi_ber case after its own, which failed on a
+check of that case and are not among the 13 merged runs, and ``c_hi_ber_in_frag`` in the two
+passing runs of ``preempt_rx_hiber_frag_25g``, on a later build, also not merged); not hit:
+``c_gate_close_in_frag``, ``c_gcl_switch_in_frag``, ``c_q_drain_pause``.
 
 Statistics
 ----------

@@ -8,4 +8,3 @@ preempt_rx_hiber_frag_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 preempt_rx_hiber_frag_25g_PLUSARGS = +TEST=preempt_rx_hiber_frag_25g
 preempt_rx_hiber_frag_25g_SEEDS    = 1 2
 preempt_rx_hiber_frag_25g_COST     = 10
-preempt_rx_hiber_frag_25g_KNOWN_ISSUE = PRX_HI_BER_EVENTS read 3 after one rise of hi_ber in the build where this case ran after preempt_rx_errors_25g (README, known issues)

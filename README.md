@@ -124,7 +124,10 @@ make coverage COV_REUSE=1
   `doc/`.
 - `make test`: every registered unit and top-level test on fixed seeds, with assertions on and
   random initial state; closes with `N passed, N failed`. `make test-<name>` runs one test;
-  `make list-tests` lists them.
+  `make list-tests` lists them. Every test on `tb_vg_top` (top, RX path, flow control,
+  preemption, power) shares one build per configuration through one test package (33 benches
+  in all, 47 before; `dv/tests/README.rst`, "Top-level benches"); every bench is built with
+  coverage (1.42 times the CPU time of a run without, measured on `ptp_ts_25g`).
 - `make elab`: Yosys (`read_slang`) elaborates both configurations and fails on any latch,
   combinational loop, undriven or multiply driven net.
 - `make formal`: every SymbiYosys task in `dv/formal` (synchronous FIFO, asynchronous FIFO
@@ -235,12 +238,6 @@ test` prints them as KNOWN and does not count them as failed):
   in every test (`cbs_25g` -1.5 to 2.6 %, `cbs_10g` 0.1 to 7.7 %, `cbs_preempt_25g` -1.5 to
   -1.0 %) but starved the highest shaped classes with 64-octet frames.
 
-- `preempt_rx_hiber_frag_25g` (new, hi_ber inside a continuation fragment of an open
-  reassembly): in a build where the case ran after the cases of `preempt_rx_errors_25g`,
-  `PRX_HI_BER_EVENTS` read 3 after the one rise of hi_ber the case makes (seeds 1 and 2; the
-  frame discard, the counters and the host scoreboard passed); the test alone was not run (its
-  bench build did not finish in time), so whether the count is a design fault, a read-clear
-  that did not clear, or the stimulus was not found.
 - `make coverage`: not run on a whole `make test` of this tree (the one run did not finish in
   the time on the shared machine); three corner-case cover properties are not hit by any run
   made and have no test yet: `c_gate_close_in_frag` (the gate of the class of a preemptable
@@ -249,8 +246,19 @@ test` prints them as KNOWN and does not count them as failed):
   taking effect while the quiesce sequencer drains: in `pwr_quiesce_race_25g` the PFC frame
   wakes the block at its start, so the drain ends before the frame is decoded). `make
   coverage` fails on them until those tests exist. Covergroup checks were seen on 13 runs only.
+  `.ci/run` with the coverage stage and the shared benches has not been run, so its time is
+  not measured: fewer large builds (5 instead of 19) against runs 1.42 times longer suggest
+  about the 16 min 55 s of the last measured run plus the longest run's growth (by reasoning).
 
 Misses, weaknesses and limits found by the tests, by review and by reasoning:
+
+- hi_ber event count: `preempt_rx_hiber_frag_25g` (hi_ber inside a continuation fragment of
+  an open reassembly) passes alone (seeds 1, 2: `PRX_HI_BER_EVENTS` 0 before, exactly 1
+  after), but in a build that ran the same case right after the cases of
+  `preempt_rx_errors_25g` (hi_ber between fragments with `PRX_BER_TIMER_25G` 5000, read-clear
+  of `PRX_HI_BER_EVENTS` at the start of the case) the register read 3 after the case's one
+  rise; not probed (a count that reaches the register late, rises after the earlier case, or
+  the timer change taking effect mid-case are candidates).
 
 - Preemption tests: the check of `preempt_latency_25g` that an express frame waiting behind an
   uncut preemptable frame follows it after the IPG alone compared the line frames' ids with
