@@ -2590,11 +2590,14 @@ mPacket in progress (``vg_txmm``: its last word not yet handed to the framer).
    * - ``c_exp_rest_short_afs0`` .. ``_afs3``
      - an express frame ready while a cuttable preemptable mPacket is on the line with fewer
        than 64 octets of its frame left, at ``ADD_FRAG_SIZE`` 0, 1, 2 and 3
-     - afs0: ``preempt_sw_hold_25g``, ``sensor_preempt_sw_hold_10g``, ``gcl_preempt_25g``;
-       afs1..3: ``preempt_latency_afs1_25g``, ``_afs2_25g``, ``_afs3_25g`` (one each)
+     - afs0: ``preempt_latency_25g``, ``gcl_preempt_25g``, ``preempt_mix_*``,
+       ``preempt_link_*`` and others; afs1: ``preempt_latency_afs1_25g``,
+       ``preempt_mix_25g``; afs2 and afs3: ``preempt_latency_afs2_25g`` / ``_afs3_25g``,
+       ``preempt_mix_*``, ``sensor_preempt_10g`` (afs2 also ``pwr_mix_25g``)
    * - ``c_gate_close_in_frag``
      - the gate of the class of the preemptable mPacket on the line closes
-     - not hit (``gcl_preempt_25g`` seed 1 and the other runs listed): a hole, no test yet
+     - not hit by any run (``gcl_preempt_25g``, ``sensor_gcl_preempt_10g`` included): a
+       hole, no test yet
    * - ``c_gcl_switch_in_frag``
      - the list switch at ConfigChangeTime (the selector's switched event) while a
        preemptable mPacket is on the line
@@ -2602,18 +2605,16 @@ mPacket in progress (``vg_txmm``: its last word not yet handed to the framer).
    * - ``c_os_in_deletion``, ``c_os_deleted``
      - sequence ordered-set columns reach the deletion stage of the rate adapter while its
        FIFO is at the high mark (RX PMA clock faster, +100 ppm); one of them deleted
-     - ``rx_ppm``, ``fec_ptp_ts_25g``, ``preempt_sw_hold_25g``, ``loopback_25g`` and most
-       gateway runs
+     - 79 tests, among them ``rx_ppm`` and most gateway tests
    * - ``c_os_at_insertion``
      - an idle word inserted while the FIFO head holds an ordered set (RX PMA clock slower,
        -100 ppm)
-     - ``rx_ppm``, ``fec_ptp_ts_25g``
+     - 17 tests: the FEC tests, ``rx_ppm``, ``preempt_link_*`` and others
    * - ``c_lock_loss_in_frag``, ``c_hi_ber_in_frag``
      - a continuation fragment of an open reassembly ended with an error while block lock is
        lost, or while hi_ber is set with lock
-     - lock: ``preempt_rx_errors_25g`` seeds 1 and 2 (in a build that also ran the
-       hi_ber-inside-a-fragment case after its cases); hi_ber: ``preempt_rx_hiber_frag_25g``
-       seeds 1 and 2
+     - lock: ``preempt_rx_errors_25g``; hi_ber: ``preempt_rx_hiber_frag_25g`` (seeds 1 and 2,
+       run apart from that ``make test``)
    * - ``c_q_drain_pause``
      - a class's pause rising (a received PAUSE/PFC taking effect) while the quiesce
        sequencer drains
@@ -2624,28 +2625,26 @@ mPacket in progress (``vg_txmm``: its last word not yet handed to the framer).
    * - ``c_q_req_tx_mid_frame``, ``c_q_req_rx_mid_frame``
      - the quiesce request reaches the sequencer with a TX mPacket in progress, or with an RX
        frame between its first and last word at the RX MAC output
-     - TX: ``pwr_quiesce_race_25g``; RX: ``pwr_quiesce_race_25g``, ``pwr_quiesce_deny_25g``
+     - ``pwr_quiesce_25g``, ``pwr_quiesce_race_25g``, ``sensor_pwr_quiesce_10g`` (RX also
+       ``pwr_quiesce_deny_25g``)
    * - ``c_q_drain_sof_wake``
      - an RX start-of-frame wake while the sequencer drains
-     - ``pwr_quiesce_race_25g``, ``pwr_quiesce_deny_25g``
+     - ``pwr_quiesce_race_25g``, ``pwr_quiesce_deny_25g``, ``pwr_rev_wake_sweep_25g``
    * - ``c_q_drain_wake_wr``
      - a ``PWR_WAKE`` write while the sequencer drains
-     - ``pwr_quiesce_deny_25g``
+     - ``pwr_quiesce_deny_25g``, ``pwr_rev_wake_sweep_25g``
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` has not run on the runs of a whole ``make test`` of this tree: the one ``make
-test`` (``VG_JOBS=4``, on the shared 8-core machine at a load of 25 to 30) had finished 8 of
-its 286 runs after 75 minutes (``cbs_25g`` seed 1, a known-issue test, reached the 900 s
-wall-clock limit there). The figures below are ``dv/scripts/cov_report.py`` on the merged data
-of 13 passing runs: the 7 of that ``make test`` (``preempt_sw_hold_25g`` seeds 1 and 2,
-``sensor_preempt_sw_hold_10g`` seeds 1 and 2, ``rx_ppm``, ``rx_ppm_10g``, ``fec_ptp_ts_25g``,
-seed 1 each unless named) and 6 runs of the same gateway binary started by hand for the corner
-properties (``pwr_quiesce_race_25g``, ``pwr_quiesce_deny_25g``, ``gcl_preempt_25g``,
-``preempt_latency_afs1_25g``, ``_afs2_25g``, ``_afs3_25g``, seed 1). They are lower bounds of
-the whole run only in so far as no other bench adds points (a generate branch that only another
-bench elaborates adds points); they are not the figure of ``make coverage``.
+``make coverage COV_REUSE=1`` on the runs of one ``make test`` of this tree (``VG_JOBS=4`` on the
+shared 8-core machine at a load of 25 to 30: 282 passed, 0 failed, 4 runs of known-issue tests
+failed, 6341 s wall; ``cbs_25g`` seed 1 reached the 900 s wall-clock limit there; its gateway
+bench was built from the sources of commit 49b8121, the other benches during the run). That
+``make test`` ran before ``preempt_rx_hiber_frag_25g`` was registered, so ``make coverage``
+reports its two runs missing; they ran apart (seeds 1 and 2 pass, ``c_hi_ber_in_frag`` hit in
+both). Merge of the 282 data files 13 s, report 15 s. Result: 51 checks passed, 6 failed (the
+two missing runs and four corner properties).
 
 .. list-table::
    :header-rows: 1
@@ -2655,61 +2654,57 @@ bench elaborates adds points); they are not the figure of ``make coverage``.
      - lines (points hit / points)
      - branches
    * - common
-     - 45 / 45, 100.0 %
-     - 76 / 76, 100.0 %
+     - 52 / 52, 100.0 %
+     - 93 / 94, 98.9 %
    * - fec
      - 102 / 104, 98.1 %
      - 149 / 149, 100.0 %
    * - pcs_rx
-     - 127 / 130, 97.7 %
-     - 201 / 213, 94.4 %
+     - 129 / 130, 99.2 %
+     - 210 / 213, 98.6 %
    * - pcs_tx
-     - 92 / 106, 86.8 %
-     - 141 / 160, 88.1 %
+     - 104 / 106, 98.1 %
+     - 158 / 160, 98.8 %
    * - pwr
-     - 79 / 87, 90.8 %
-     - 143 / 158, 90.5 %
+     - 87 / 87, 100.0 %
+     - 156 / 158, 98.7 %
    * - rxcls
-     - 112 / 115, 97.4 %
-     - 272 / 286, 95.1 %
+     - 114 / 115, 99.1 %
+     - 283 / 286, 99.0 %
    * - rxmac
-     - 106 / 113, 93.8 %
-     - 304 / 324, 93.8 %
+     - 112 / 113, 99.1 %
+     - 315 / 324, 97.2 %
    * - rxra
-     - 69 / 70, 98.6 %
-     - 134 / 138, 97.1 %
+     - 70 / 70, 100.0 %
+     - 137 / 138, 99.3 %
    * - stats
-     - 65 / 74, 87.8 %
-     - 135 / 160, 84.4 %
+     - 72 / 74, 97.3 %
+     - 157 / 160, 98.1 %
    * - top
      - no points (structural only)
      - no points
    * - tsel
-     - 279 / 310, 90.0 %
-     - 529 / 595, 88.9 %
+     - 302 / 310, 97.4 %
+     - 576 / 595, 96.8 %
    * - tsu
-     - 71 / 80, 88.8 %
-     - 211 / 237, 89.0 %
+     - 79 / 80, 98.8 %
+     - 232 / 237, 97.9 %
    * - txfr
-     - 147 / 167, 88.0 %
-     - 305 / 353, 86.4 %
+     - 157 / 167, 94.0 %
+     - 349 / 353, 98.9 %
    * - txmm
-     - 62 / 65, 95.4 %
-     - 135 / 145, 93.1 %
+     - 65 / 65, 100.0 %
+     - 144 / 145, 99.3 %
    * - txq
-     - 98 / 101, 97.0 %
-     - 334 / 371, 90.0 %
+     - 101 / 101, 100.0 %
+     - 368 / 371, 99.2 %
    * - total
-     - 1454 / 1567, 92.79 %
-     - 3069 / 3365, 91.20 %
+     - 1546 / 1574, 98.22 %
+     - 3327 / 3383, 98.34 %
 
-Exclusions: the 12 points of the simulation models of the RAM macros (``tech-model``). Of the
-covergroup points, 9 of 22 checks pass on these 13 runs (the RX filter, error, PTP, TX mode,
-back-pressure, tail-drop, reset and register bins come from tests not among them). Corner
-properties: 13 of 16 hit (table above; ``c_lock_loss_in_frag`` in the two runs of
-``preempt_rx_errors_25g`` built with the added hi_ber case after its own, which failed on a
-check of that case and are not among the 13 merged runs, and ``c_hi_ber_in_frag`` in the two
-passing runs of ``preempt_rx_hiber_frag_25g``, on a later build, also not merged); not hit:
+Exclusions: the 12 points of the simulation models of the RAM macros (``tech-model``). All 22
+covergroup checks pass. Corner properties: 12 of 16 hit in that ``make test``, and
+``c_hi_ber_in_frag`` in the runs of ``preempt_rx_hiber_frag_25g``; not hit by any run:
 ``c_gate_close_in_frag``, ``c_gcl_switch_in_frag``, ``c_q_drain_pause``.
 
 Statistics

@@ -190,7 +190,7 @@ from `make synth` runs of commit a9067b5.
 | Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer) | 15 of 15 SymbiYosys tasks proved | all | `make formal` |
 | Test runs | 282 passed, 0 failed; 4 runs of the known-issue tests below failed (printed as KNOWN) | all pass | `make test` |
 | `.ci/run` wall time (lint, test, elab and formal side by side; clean clone of 2dc065c, 8 cores, empty HOME; closing line `306 passed, 0 failed`) | 16 min 55 s (117 CPU-minutes) | 10 minutes (aim) | `.ci/run` |
-| RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); corner-case cover properties | not measured on a whole `make test` of this tree: on 13 passing runs (7 of an unfinished `make test`, 6 gateway runs by hand; test plan, "Coverage results") 92.79 % lines, 91.20 % branches, 13 of 16 corner properties hit | 90 %; 90 %; all | `make coverage` |
+| RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties | 98.22 %; 98.34 %; 22 of 22; 12 of 16 in the `make test` runs, plus `c_hi_ber_in_frag` by `preempt_rx_hiber_frag_25g` run apart (282 passing runs of one `make test` of this tree, `VG_JOBS=4` on the shared machine: 282 passed, 0 failed, 6341 s) | 90 %; 90 %; all; all | `make coverage` |
 | Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | commit a9067b5 (FEC, merge, selector, framer and TX queue changes of this release in; the RX classifier page links, the /E/ gap, the cut-through read and the guard-band summary came later and were not synthesized in both configurations): gateway 444,078 cells, 70,780 flops, core +404.7 ps, host +2262.2 ps, TX PMA +1648.3 ps, RX PMA +1412.5 ps; sensor port 291,384 cells, 49,364 flops, core +407.7 ps, host +2402.6 ps, TX PMA +1648.3 ps, RX PMA +1321.5 ps (`syn/README.rst`) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
 
 BASE-R FEC figures (the same `.ci/run` of 2dc065c; every FEC run passed):
@@ -238,14 +238,14 @@ test` prints them as KNOWN and does not count them as failed):
   in every test (`cbs_25g` -1.5 to 2.6 %, `cbs_10g` 0.1 to 7.7 %, `cbs_preempt_25g` -1.5 to
   -1.0 %) but starved the highest shaped classes with 64-octet frames.
 
-- `make coverage`: not run on a whole `make test` of this tree (the one run did not finish in
-  the time on the shared machine); three corner-case cover properties are not hit by any run
-  made and have no test yet: `c_gate_close_in_frag` (the gate of the class of a preemptable
+- `make coverage` fails: three corner-case cover properties are not hit by any run and have
+  no test yet: `c_gate_close_in_frag` (the gate of the class of a preemptable
   mPacket on the line closing, not seen in `gcl_preempt_25g`), `c_gcl_switch_in_frag` (the list
   switch at ConfigChangeTime during a preemptable mPacket) and `c_q_drain_pause` (a pause
   taking effect while the quiesce sequencer drains: in `pwr_quiesce_race_25g` the PFC frame
   wakes the block at its start, so the drain ends before the frame is decoded). `make
-  coverage` fails on them until those tests exist. Covergroup checks were seen on 13 runs only.
+  coverage` fails on them until those tests exist (line 98.22 %, branch 98.34 %, every
+  covergroup check met).
   `.ci/run` with the coverage stage and the shared benches has not been run, so its time is
   not measured: fewer large builds (5 instead of 19) against runs 1.42 times longer suggest
   about the 16 min 55 s of the last measured run plus the longest run's growth (by reasoning).
