@@ -826,6 +826,18 @@ Checkers common to these tests:
      - none
      - ``rxc_cmd_sum_max``, ``rxc_cmd_level_max_exp``, ``rxc_cmd_level_max_pre`` (commands;
        the page's bound: 3 on the gateway, 2 on the sensor port)
+   * - receive side: hi_ber inside a fragment (requirements' corner case)
+     - ``preempt_rx_hiber_frag_25g`` (gateway at 25G, link partner), seeds 1 and 2
+     - The crafted mPackets of ``preempt_rx_errors_25g``: a first fragment of a 1400-octet
+       frame, then 15 invalid sync headers one in five blocks while the reassembly waits
+       (``PRX_BER_THRESH`` 16, ``PRX_BER_TIMER_25G`` 20000; hi_ber checked clear), then the
+       continuation with the 16th invalid header 20 blocks into it, so that hi_ber rises inside
+       the fragment; the frame discarded (no octet at the host), a good three-fragment frame
+       and whole frames after the link returns; ``PRX_HI_BER_EVENTS`` 0 before the case and
+       exactly 1 after it, the statistics counters as in ``preempt_rx_errors_25g`` (passes,
+       seeds 1 and 2; ``c_hi_ber_in_frag`` hit in both).
+     - none
+     - none
    * - express start in the other modes
      - ``preempt_latency_ct_25g``, ``preempt_latency_afs1_25g``, ``preempt_latency_afs2_25g``,
        ``preempt_latency_afs3_25g`` (seed 1 each)
@@ -2614,15 +2626,51 @@ test compiles follows from its file list:
 Cover points
 ------------
 
+``make coverage`` (``dv/scripts/run_coverage.sh``, run by ``.ci/run`` after ``make test``)
+measures three things on the runs of ``make test``: every bench of ``make test`` is built with
+``--coverage-line --coverage-user +define+VG_COVERAGE`` and every run writes its coverage data
+file (``dv/tests/README.rst``, "Coverage"); the data files of all passing runs of every unit and
+top-level test (both configurations, the FEC included) are merged with ``verilator_coverage``
+into ``build/coverage/merged.dat``, and ``dv/scripts/cov_report.py`` reads the merged file. All
+figures are read from the data files, never from ``get_coverage()`` (which returns 0 in this
+Verilator). ``make coverage`` fails on a registered run missing from the results of ``make
+test``, a passing run without a data file, a failed merge, an unparsed line or unknown point
+kind in the data, a unit folder of ``rtl/`` without points, a stale exclusion, any checked bin or
+corner property not hit, or a line or branch figure under its target.
+
+RTL line and branch figures
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- A *point* is one counter that Verilator's ``--coverage-line`` places in a file under ``rtl/``,
+  identified by its file, line, column, type and kind; the counts of all instances of the
+  module in all merged runs are taken together, and the point is hit when any of them is
+  above 0. Generate branches that no configuration elaborates have no points.
+- *Line* figure: the points of type ``line``: kind ``block`` (one statement block), ``case``
+  (one case item, default included) and ``elsif`` (the first arm of an ``if`` whose ``else``
+  is an ``if``).
+- *Branch* figure: every arm of every ``if``, ``case`` and ``?:`` that Verilator counts: the
+  points of type ``branch`` (kinds ``if`` and ``else``, the ``else`` also where the source has
+  none; ``cond_then`` and ``cond_else`` of a ``?:``) plus the ``case`` and ``elsif`` points
+  above, which are counted in both figures.
+- Exclusions: only in ``dv/coverage/exclusions.txt``, one line each with its kind and reason;
+  a kind is ``tech-model`` (a simulation model of a technology cell) or ``unreachable-param``
+  (a branch no shipped parameter set can take), never a branch that no test happened to reach.
+  An entry that matches no point or whose line no longer reads its text fails.
+- Targets: 90 % of the points of each figure over all of ``rtl/`` (the requirements' coverage
+  figure), printed per unit (folder of ``rtl/``) and in total; the per-unit figures have no
+  target of their own.
+- The testbench (``dv/``) has no line or branch points (``dv/coverage/coverage.vlt``).
+
+Covergroups
+~~~~~~~~~~~
+
 Covergroups are in ``dv/coverage/vg_coverage.svh`` (class ``vg_coverage``), sampled by the
 top-level environment (frames predicted by the model, register accesses), the host RX
 scoreboard (tail drops) and the coverage monitor ``vg_cov_monitor`` (host streams, both line
-directions, resets), which runs only in builds with ``+define+VG_COVERAGE``. Their data are
-written only by the ``--coverage-user`` builds of ``make coverage``
-(``dv/scripts/run_coverage.sh``), which runs the tests of ``tb_vg_top`` and ``tb_vg_txpath``
-and checks that every listed bin of the points marked "checked" below is hit at least once over
-all passing runs. The common cell and PCS unit benches have no covergroup. ``make coverage`` is
-not part of CI, and no coverage result is given here.
+directions, resets), which runs in the builds with ``+define+VG_COVERAGE`` (every build of
+``make test``). ``make coverage`` checks that every listed bin of the points marked "checked"
+below is hit at least once over all passing runs. The common cell and PCS unit benches have no
+covergroup.
 
 .. list-table::
    :header-rows: 1
@@ -2711,6 +2759,143 @@ not part of CI, and no coverage result is given here.
 
 ``vg_rxcls_sva`` also holds two cover properties (the command FIFOs together holding two and
 three commands); ``make coverage`` does not check them.
+
+Corner-case cover properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The corner cases of the requirements are SVA cover properties in
+``dv/coverage/vg_cov_corner.sv``, bound into ``vg_tsn_mac`` by ``dv/coverage/cov_bind.sv`` in
+every build of ``tb_vg_top`` and ``tb_vg_txpath``, on the signals the unit pages name. ``make
+coverage`` reads each property's count from the merged data and, from each run's data file,
+the tests that hit it; every property must be hit. "On the line" means that the merge has the
+mPacket in progress (``vg_txmm``: its last word not yet handed to the framer).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - property
+     - corner case (requirements, "Corner cases")
+     - hit by (runs of this tree, see "Coverage results")
+   * - ``c_exp_rest_short_afs0`` .. ``_afs3``
+     - an express frame ready while a cuttable preemptable mPacket is on the line with fewer
+       than 64 octets of its frame left, at ``ADD_FRAG_SIZE`` 0, 1, 2 and 3
+     - afs0: ``preempt_latency_25g``, ``gcl_preempt_25g``, ``preempt_mix_*``,
+       ``preempt_link_*`` and others; afs1: ``preempt_latency_afs1_25g``,
+       ``preempt_mix_25g``; afs2 and afs3: ``preempt_latency_afs2_25g`` / ``_afs3_25g``,
+       ``preempt_mix_*``, ``sensor_preempt_10g`` (afs2 also ``pwr_mix_25g``)
+   * - ``c_gate_close_in_frag``
+     - the gate of the class of the preemptable mPacket on the line closes
+     - not hit by any run (``gcl_preempt_25g``, ``sensor_gcl_preempt_10g`` included): a
+       hole, no test yet
+   * - ``c_gcl_switch_in_frag``
+     - the list switch at ConfigChangeTime (the selector's switched event) while a
+       preemptable mPacket is on the line
+     - not hit (as above): a hole, no test yet
+   * - ``c_os_in_deletion``, ``c_os_deleted``
+     - sequence ordered-set columns reach the deletion stage of the rate adapter while its
+       FIFO is at the high mark (RX PMA clock faster, +100 ppm); one of them deleted
+     - 79 tests, among them ``rx_ppm`` and most gateway tests
+   * - ``c_os_at_insertion``
+     - an idle word inserted while the FIFO head holds an ordered set (RX PMA clock slower,
+       -100 ppm)
+     - 17 tests: the FEC tests, ``rx_ppm``, ``preempt_link_*`` and others
+   * - ``c_lock_loss_in_frag``, ``c_hi_ber_in_frag``
+     - a continuation fragment of an open reassembly ended with an error while block lock is
+       lost, or while hi_ber is set with lock
+     - lock: ``preempt_rx_errors_25g``; hi_ber: ``preempt_rx_hiber_frag_25g`` (seeds 1 and 2,
+       run apart from that ``make test``)
+   * - ``c_q_drain_pause``
+     - a class's pause rising (a received PAUSE/PFC taking effect) while the quiesce
+       sequencer drains
+     - not hit: in ``pwr_quiesce_race_25g`` the PFC frame that arrives during the drain
+       wakes the block at its start, so the sequencer has left DRAIN before the frame is
+       decoded; a request while a PFC frame is being received would reach it. A hole, no
+       test yet
+   * - ``c_q_req_tx_mid_frame``, ``c_q_req_rx_mid_frame``
+     - the quiesce request reaches the sequencer with a TX mPacket in progress, or with an RX
+       frame between its first and last word at the RX MAC output
+     - ``pwr_quiesce_25g``, ``pwr_quiesce_race_25g``, ``sensor_pwr_quiesce_10g`` (RX also
+       ``pwr_quiesce_deny_25g``)
+   * - ``c_q_drain_sof_wake``
+     - an RX start-of-frame wake while the sequencer drains
+     - ``pwr_quiesce_race_25g``, ``pwr_quiesce_deny_25g``, ``pwr_rev_wake_sweep_25g``
+   * - ``c_q_drain_wake_wr``
+     - a ``PWR_WAKE`` write while the sequencer drains
+     - ``pwr_quiesce_deny_25g``, ``pwr_rev_wake_sweep_25g``
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+``make coverage COV_REUSE=1`` on the runs of one ``make test`` of this tree (``VG_JOBS=4`` on the
+shared 8-core machine at a load of 25 to 30: 282 passed, 0 failed, 4 runs of known-issue tests
+failed, 6341 s wall; ``cbs_25g`` seed 1 reached the 900 s wall-clock limit there; its gateway
+bench was built from the sources of commit 49b8121, the other benches during the run). That
+``make test`` ran before ``preempt_rx_hiber_frag_25g`` was registered, so ``make coverage``
+reports its two runs missing; they ran apart (seeds 1 and 2 pass, ``c_hi_ber_in_frag`` hit in
+both). Merge of the 282 data files 13 s, report 15 s. Result: 51 checks passed, 6 failed (the
+two missing runs and four corner properties).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - unit
+     - lines (points hit / points)
+     - branches
+   * - common
+     - 52 / 52, 100.0 %
+     - 93 / 94, 98.9 %
+   * - fec
+     - 102 / 104, 98.1 %
+     - 149 / 149, 100.0 %
+   * - pcs_rx
+     - 129 / 130, 99.2 %
+     - 210 / 213, 98.6 %
+   * - pcs_tx
+     - 104 / 106, 98.1 %
+     - 158 / 160, 98.8 %
+   * - pwr
+     - 87 / 87, 100.0 %
+     - 156 / 158, 98.7 %
+   * - rxcls
+     - 114 / 115, 99.1 %
+     - 283 / 286, 99.0 %
+   * - rxmac
+     - 112 / 113, 99.1 %
+     - 315 / 324, 97.2 %
+   * - rxra
+     - 70 / 70, 100.0 %
+     - 137 / 138, 99.3 %
+   * - stats
+     - 72 / 74, 97.3 %
+     - 157 / 160, 98.1 %
+   * - top
+     - no points (structural only)
+     - no points
+   * - tsel
+     - 302 / 310, 97.4 %
+     - 576 / 595, 96.8 %
+   * - tsu
+     - 79 / 80, 98.8 %
+     - 232 / 237, 97.9 %
+   * - txfr
+     - 157 / 167, 94.0 %
+     - 349 / 353, 98.9 %
+   * - txmm
+     - 65 / 65, 100.0 %
+     - 144 / 145, 99.3 %
+   * - txq
+     - 101 / 101, 100.0 %
+     - 368 / 371, 99.2 %
+   * - total
+     - 1546 / 1574, 98.22 %
+     - 3327 / 3383, 98.34 %
+
+Exclusions: the 12 points of the simulation models of the RAM macros (``tech-model``). All 22
+covergroup checks pass. Corner properties: 12 of 16 hit in that ``make test``, and
+``c_hi_ber_in_frag`` in the runs of ``preempt_rx_hiber_frag_25g``; not hit by any run:
+``c_gate_close_in_frag``, ``c_gcl_switch_in_frag``, ``c_q_drain_pause``.
 
 Statistics
 ----------
@@ -2833,8 +3018,8 @@ a kill).
 * Loss of block lock or hi_ber in the middle of a reassembly: lock loss and hi_ber in the
   middle of a frame are in ``rx_errors`` and ``rx_errors_10g``; in a reassembly in
   ``preempt_rx_errors_25g`` (lock loss inside a continuation fragment, hi_ber between the
-  fragments of an open reassembly; the partial frame never reaches the host, the next frames
-  are whole).
+  fragments of an open reassembly) and ``preempt_rx_hiber_frag_25g`` (hi_ber inside a
+  continuation fragment); the partial frame never reaches the host, the next frames are whole.
 * Quiesce racing with PFC pause, mid-frame traffic or a wake event: ``pwr_quiesce_race_25g``
   ("Power"); a partner frame during the drain
   (a wake event) and the other deny cases in ``pwr_quiesce_deny_25g``.
@@ -3321,5 +3506,5 @@ These features of the specification have no test:
   pages, bounded to 20 cycles at 8; the shipped 32 and 256 pages are not proved); see
   ``dv/formal/README.rst`` for each proof's assumptions, engine, depth and planted faults. No
   proof covers the RX classifier's page manager or the gate control list.
-* Coverage in CI: ``make coverage`` (functional cover points above, RTL line and branch
-  coverage with the 90 % target) is not part of CI.
+* Coverage: ``make coverage`` runs in CI on the runs of ``make test`` ("Cover points"); its
+  results are under "Coverage results".

@@ -21,7 +21,13 @@
 //  MM_FRAG_RX, and their sum ASM_ERR + SMD_ERR (the RX MAC's former FRAG_ERR count, one per
 //  ASM_ERR or SMD_ERR event), PRX_LOCK_LOSSES and PRX_HI_BER_EVENTS at
 //  least 1.
+// preempt_rx_hiber_frag_25g (hiber_frag set): only hi_ber inside a continuation fragment of an
+//  open reassembly (15 invalid sync headers, one in five blocks, while it waits between
+//  fragments, below the PRX_BER_THRESH of 16, hi_ber checked clear; the 16th 20 blocks into the
+//  continuation, with PRX_BER_TIMER_25G at 20000 cycles): the fragment discarded, the next
+//  frames whole, PRX_HI_BER_EVENTS 0 before and exactly 1 after, the same counters.
 class vg_pre_test_rx extends vg_pre_test_base;
+  bit hiber_frag;
   int asm_ok = 0;
   int asm_err = 0;
   int smd_err = 0;
@@ -35,6 +41,7 @@ class vg_pre_test_rx extends vg_pre_test_base;
 
   function new(vg_env env, string name = "preempt_rx_errors_25g", bit s25g = 1'b1);
     super.new(name, env, s25g);
+    hiber_frag = name == "preempt_rx_hiber_frag_25g";
     watchdog_cycles = 4_000_000;
   endfunction
 
@@ -226,6 +233,43 @@ class vg_pre_test_rx extends vg_pre_test_base;
     wait_partner_idle();
   endtask
 
+  // hi_ber inside a continuation fragment of an open reassembly (requirements, "Corner cases").
+  // The BER count must reach the threshold (PRX_BER_THRESH, reset value 16) inside the
+  // continuation: 15 spaced invalid headers while the reassembly waits, the 16th inside the
+  // fragment. The timer period (20000 cycles) is long against the ~200 cycles of the case, so
+  // that a period boundary inside it (which would restart the count) is unlikely; the check of
+  // PRX_HI_BER_EVENTS then fails the run. The invalid block ends the fragment with an error:
+  // the frame is discarded (one ASM_ERR or SMD_ERR event), no octet reaches the host.
+  task case_hi_ber_in_frag();
+    vg_frame   p = full(3, 1400);
+    bit [31:0] v;
+    env.reg_read(16'h2030, v);  // PRX_HI_BER_EVENTS (read-clear)
+    if (v != 0) fail($sformatf("PRX_HI_BER_EVENTS %0d before the case, not 0", v));
+    env.reg_write(16'h200c, 32'd20000);  // PRX_BER_TIMER_25G
+    env.g_core.wait_cycles(200);
+    send(frag(p, 0, 200, SMD_S[0], 1'b0, 0, 1'b0));
+    wait_partner_idle();
+    for (int i = 0; i < 15; i++) begin
+      longint b0 = env.serdes.lp.blocks;
+      env.serdes.lp.force_bad_sh = 1;
+      while (env.serdes.lp.blocks < b0 + 5) @(posedge env.serdes.vif.rx_clk);
+    end
+    env.g_core.wait_cycles(50);
+    env.reg_read(16'h0028, v);  // LINK_STATUS
+    if (v[1]) fail($sformatf("LINK_STATUS 0x%02x: hi_ber set after 15 invalid headers", v));
+    send(frag(p, 200, 0, SMD_C[0], 1'b1, FCNT[0], 1'b1));
+    wait_into_frame(0, 20);
+    env.serdes.lp.force_bad_sh = 1;
+    asm_err++;
+    wait_partner_idle();
+    env.reg_read(16'h2030, v);
+    if (v != 1) fail($sformatf("PRX_HI_BER_EVENTS %0d after the 16th invalid header, not 1", v));
+    wait_link(300);
+    good_three(0);
+    whole_pair(11);
+    wait_partner_idle();
+  endtask
+
   virtual task run();
     bit [31:0] v;
     setup(vg_serdes::PARTNER);
@@ -236,9 +280,13 @@ class vg_pre_test_rx extends vg_pre_test_base;
     // Express class 7 and 6, preemptable classes for the TX side (no TX traffic).
     env.reg_write(TSEL_PMAC_MAP, 32'h3f);
     stats_clear();
-    cases_a();
-    case_lock_loss();
-    case_hi_ber();
+    if (hiber_frag) begin
+      case_hi_ber_in_frag();
+    end else begin
+      cases_a();
+      case_lock_loss();
+      case_hi_ber();
+    end
     env.g_core.wait_cycles(3000);
     stat_expect(STAT_MM_ASM_OK, asm_ok, "MM_ASM_OK");
     stat_expect(STAT_MM_ASM_ERR, asm_err, "MM_ASM_ERR");
@@ -253,10 +301,12 @@ class vg_pre_test_rx extends vg_pre_test_base;
         fail($sformatf("MM_ASM_ERR + MM_SMD_ERR = %0d, expected %0d fragment errors", ae + se,
                        asm_err + smd_err));
     end
-    env.reg_read(16'h2028, v);
-    if (v < 1) fail("PRX_LOCK_LOSSES 0 after 40 invalid sync headers");
-    env.reg_read(16'h2030, v);
-    if (v < 1) fail("PRX_HI_BER_EVENTS 0 after 20 invalid sync headers");
+    if (!hiber_frag) begin
+      env.reg_read(16'h2028, v);
+      if (v < 1) fail("PRX_LOCK_LOSSES 0 after 40 invalid sync headers");
+      env.reg_read(16'h2030, v);
+      if (v < 1) fail("PRX_HI_BER_EVENTS 0 after 20 invalid sync headers");
+    end
     $display("INFO  %0d frames expected at the host RX", n_deliver);
     env.mpkt.report();
     if (env.sb_rx.report() != 0) fail("host RX scoreboard");

@@ -126,7 +126,9 @@ Built in this release, with its unit and top-level tests (figures below the resu
 The test command (what `.ci/run` calls after installing its packages):
 
 ```
-make lint test elab formal mutants
+make lint test elab formal
+make coverage COV_REUSE=1
+make mutants
 ```
 
 - `make lint`: Verilator `-Wall` and slang on both configurations (waivers with reasons in
@@ -134,7 +136,10 @@ make lint test elab formal mutants
   `doc/`.
 - `make test`: every registered unit and top-level test on fixed seeds, with assertions on and
   random initial state; closes with `N passed, N failed`. `make test-<name>` runs one test;
-  `make list-tests` lists them.
+  `make list-tests` lists them. Every test on `tb_vg_top` (top, RX path, flow control,
+  preemption, power) shares one build per configuration through one test package (33 benches
+  in all, 47 before; `dv/tests/README.rst`, "Top-level benches"); every bench is built with
+  coverage (1.42 times the CPU time of a run without, measured on `ptp_ts_25g`).
 - `make elab`: Yosys (`read_slang`) elaborates both configurations and fails on any latch,
   combinational loop, undriven or multiply driven net.
 - `make formal`: every SymbiYosys task in `dv/formal` (synchronous FIFO, asynchronous FIFO
@@ -142,6 +147,14 @@ make lint test elab formal mutants
   the selector's grant decision, the credit-based shapers, the TX free list's page accounting;
   `dv/formal/README.rst`), task by task; an undecided proof fails. Closes with `N passed, N
   failed`.
+- `make coverage`: every bench of `make test` is built with `--coverage-line --coverage-user`
+  and each run writes its coverage data file; `make coverage COV_REUSE=1` merges the data of
+  the passing runs of the last `make test` (every unit and top-level test, both
+  configurations) with `verilator_coverage` and checks RTL line and branch coverage of `rtl/`
+  (90 % each, per unit and in total; exclusions in `dv/coverage/exclusions.txt`), the test
+  plan's covergroup cover points and the corner-case cover properties
+  (`dv/coverage/vg_cov_corner.sv`); closes with `N passed, N failed`. Without `COV_REUSE=1`
+  it runs every test first. Definitions in `doc/testplan.rst`, "Cover points".
 - `make mutants`: the mutation campaign of `dv/mutants/mutants.tsv` (30 deliberate one-line
   RTL faults drawn by `dv/scripts/draw_mutants.sh`, each applied to a copy of the tree under
   `build/mutants`, never to the product, and run against the test named in its row);
@@ -150,9 +163,6 @@ make lint test elab formal mutants
 
 Outside CI (each fails when it cannot run; see `syn/README.rst` and `doc/testplan.rst`):
 
-- `make coverage`: the top-level and TX-path tests with `--coverage-user --coverage-line`;
-  checks every test-plan cover point and 90% of RTL lines and branches. About 11 minutes on
-  4 cores.
 - `make synth` (`CFG=sensor` for the sensor port): flow synthesis and OpenSTA at the slow
   corner on the synthesized netlist.
 - `make pnr`: the OpenROAD flow on the sensor-port configuration, unit by unit (`BLOCKS`, for
@@ -202,7 +212,7 @@ from `make synth` runs of commit a9067b5.
 | Mutation campaign: 30 one-line RTL faults (15 control, 15 data lines drawn by `dv/scripts/draw_mutants.sh 20261219 200` on commit ed9f045), each on a copy of the tree, run on the sensor port or a unit bench | 29 killed, 1 waived (M19, the TX timestamp time-out that no stimulus reaches), 0 equivalent, 0 survived; each row run separately (no single run of all 30; doc/testplan.rst, "Mutation campaign") | every mutant killed, proved equivalent or waived (at most two) | `make mutants` |
 | Test runs | 282 passed, 0 failed; 4 runs of the known-issue tests below failed (printed as KNOWN) | all pass | `make test` |
 | `.ci/run` wall time (lint, test, elab and formal side by side; clean clone of 2dc065c, 8 cores, empty HOME; closing line `306 passed, 0 failed`) | 16 min 55 s (117 CPU-minutes) | 10 minutes (aim) | `.ci/run` |
-| Functional cover points; RTL lines; RTL branches (a run of an earlier tree, before preemption, time stamping, scheduling, flow control, statistics and power; not repeated) | 22 of 22 cover-point checks; 94.3 %; 91.1 % | all; 90%; 90% | `make coverage` |
+| RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties | 98.22 %; 98.34 %; 22 of 22; 12 of 16 in the `make test` runs, plus `c_hi_ber_in_frag` by `preempt_rx_hiber_frag_25g` run apart (282 passing runs of one `make test` of this tree, `VG_JOBS=4` on the shared machine: 282 passed, 0 failed, 6341 s) | 90 %; 90 %; all; all | `make coverage` |
 | Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | commit a9067b5 (FEC, merge, selector, framer and TX queue changes of this release in; the RX classifier page links, the /E/ gap, the cut-through read and the guard-band summary came later and were not synthesized in both configurations): gateway 444,078 cells, 70,780 flops, core +404.7 ps, host +2262.2 ps, TX PMA +1648.3 ps, RX PMA +1412.5 ps; sensor port 291,384 cells, 49,364 flops, core +407.7 ps, host +2402.6 ps, TX PMA +1648.3 ps, RX PMA +1321.5 ps (`syn/README.rst`) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
 
 BASE-R FEC figures (the same `.ci/run` of 2dc065c; every FEC run passed):
@@ -243,7 +253,24 @@ stream stalled (TREADY low in 194 of 649 windows of 800 cycles in a `+CBS_SIZE=9
 the driver's frames now count from the hand-over to the driver, and a shaped class keeps as
 many short frames outstanding as its idleSlope sends in 2 us.
 
+- `make coverage`: three corner-case cover properties are hit by no run and have no test yet,
+  listed in `dv/coverage/known_holes.txt` and printed as KNOWN (counted neither as passed nor
+  as failed, like a known-issue test): `c_gate_close_in_frag` (the gate of the class of a
+  preemptable mPacket on the line closing, not seen in `gcl_preempt_25g`; the property's
+  class sample during the fragment is not confirmed either), `c_gcl_switch_in_frag` (the list
+  switch at ConfigChangeTime during a preemptable mPacket) and `c_q_drain_pause` (a pause
+  taking effect while the quiesce sequencer drains: in `pwr_quiesce_race_25g` the PFC frame
+  wakes the block at its start, so the drain ends before the frame is decoded).
+
 Misses, weaknesses and limits found by the tests, by review and by reasoning:
+
+- hi_ber event count: `preempt_rx_hiber_frag_25g` (hi_ber inside a continuation fragment of
+  an open reassembly) passes alone (seeds 1, 2: `PRX_HI_BER_EVENTS` 0 before, exactly 1
+  after), but in a build that ran the same case right after the cases of
+  `preempt_rx_errors_25g` (hi_ber between fragments with `PRX_BER_TIMER_25G` 5000, read-clear
+  of `PRX_HI_BER_EVENTS` at the start of the case) the register read 3 after the case's one
+  rise; not probed (a count that reaches the register late, rises after the earlier case, or
+  the timer change taking effect mid-case are candidates).
 
 - Preemption tests: the check of `preempt_latency_25g` that an express frame waiting behind an
   uncut preemptable frame follows it after the IPG alone compared the line frames' ids with
@@ -477,6 +504,8 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   software access: above the one update per cycle of a pipe, so events could be lost
   (counted in `STATS_OVF_COUNT`) and snapshot or clear sweeps stall. Not changed in the RTL
   and not tested at that rate.
+- CI: long sweeps run on one seed. The 30-mutant campaign is not run by CI (`dv/tests/stats/run_mutants.sh` runs four planted bugs by
+  hand; the power checkers' planted bugs are listed in the test plan and `dv/formal/README.rst`).
 - Random stimulus depends on the build: a seed reproduces a run only with the same sources.
 - Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative slack in either
   configuration; after layout the slack will be smaller. Test-mode timing of
