@@ -41,8 +41,10 @@ OLD="$old" NEW="$new" python3 - "$d/tree/$file" > "$d/apply.txt" 2>&1 <<'PY'
 import os
 import sys
 p = sys.argv[1]
-old = os.environ["OLD"]
-new = os.environ["NEW"]
+# "\\n" in a row's text stands for a line break: a row whose drawn line now occurs more than
+# once gives the line before it as context (only the drawn line differs between old and new).
+old = os.environ["OLD"].replace("\\n", "\n")
+new = os.environ["NEW"].replace("\\n", "\n")
 s = open(p).read()
 n = s.count(old)
 if n != 1 or old == new:
