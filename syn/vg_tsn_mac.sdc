@@ -97,6 +97,9 @@ set_case_analysis 0 [get_ports dft_cg_test_en]
   # the ideal clock edge instead, every port-to-register path without logic needs the whole
   # insertion delay (about 110 ps at WC) in hold buffers: the merge unit's clock-tree step
   # stopped at the resizer's buffer limit. A minimum output delay stays at the ideal edge.
+  # OpenSTA keeps one reference pin per port delay and clock, so the maximum input delays are
+  # taken at that pin as well: an input's setup arrival then includes the insertion delay
+  # (about 150 ps at WC), stricter than the budget above.
   # A unit port is not tagged with its domain in the RTL, so every non-clock port gets the
   # delay against every clock of its block (-add_delay), its own domain among them, and the
   # delay is 55% of the block's shortest period P_min. Against its own clock a path then gets
