@@ -250,8 +250,11 @@ test` prints them as KNOWN and does not count them as failed):
   a 64-octet frame was expected (and is missing): data corruption in the RX path, a release
   blocker. It passed on the tree before this one; it fails since the stream-filtering unit
   (six registers ahead of the classifier, its start and end discards), the shaper reservation
-  and the shared coverage benches were merged (the failure reproduces on a rebuild; seeds 3
-  to 6 of the earlier tree pass). Cause not found.
+  and the shared coverage benches were merged (the failure reproduces on a rebuild; seeds 1
+  and 3 to 8 of this tree pass, and so do seeds 3 to 6 of the earlier tree; the shared benches
+  with the RTL from before this tree's RTL merges pass seeds 1 and 2 of both FEC tests, so an
+  RTL merge of this tree changed the outcome, but as every RTL change moves the random
+  traffic against the reset, that does not isolate the cause). Cause not found.
 - `fec_uncorr_25g` seed 2 (seed 1 passes): in each error-indication phase one good frame of
   the model's decoded line more than the bad ones is missing at the host (11 missing for 10
   bad, 10 for 9). Same history as `fec_reset_25g`; cause not found, possibly the same.
