@@ -215,8 +215,8 @@ it. The synthesis figures are from `make synth` runs of commit a9067b5.
 | Quiesce accept time, request to accept at the ports, traffic in both directions | `quiesce_accept_cycles_max` 194 / 233 (seeds 1, 2) of a bound of 293 at 25G; 206 (race test); sensor port 10G 514 of 581 | one maximum frame time plus 100 core cycles (293 at 25G, 581 at 10G for 1518 octets) | `make test-pwr_quiesce_25g`, `make test-pwr_quiesce_race_25g`, `make test-sensor_pwr_quiesce_10g` |
 | Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer, selector grant decision, credit-based shapers, TX free-list page accounting) | 20 SymbiYosys tasks (19 unbounded proofs, the 8-page free list bounded to 22 cycles): 19 passed in the `.ci/run` of 275415f (formal wall time 1034 s); `vg_tsel_grant_nc8` could not start there (its file list named an include that the shared list modules moved) and passes alone after the fix in the next commit (`sby -f vg_tsel_grant.sby nc8`, k-induction) | all | `make formal` |
 | Mutation campaign: 30 one-line RTL faults (15 control, 15 data lines drawn by `dv/scripts/draw_mutants.sh 20261219 200` on commit ed9f045), each on a copy of the tree, run on the sensor port or a unit bench | 29 killed, 1 waived (M19, the TX timestamp time-out that no stimulus reaches), 0 equivalent, 0 survived; each row run separately (no single run of all 30; doc/testplan.rst, "Mutation campaign"); in the `.ci/run` of 275415f 29 of the 30 rows and both unmutated base runs met their table result (31 passed), M12 could not apply (above; KILLED alone after the fix), 931 s wall with `VG_JOBS=8` | every mutant killed, proved equivalent or waived (at most two) | `make mutants` |
-| Test runs (`.ci/run` of 275415f) | 327 passed, 2 failed (`fec_uncorr_25g` and `fec_reset_25g` seed 2, now known issues) | all pass | `make test` |
-| `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of 275415f, 8 cores, empty HOME, with two layouts running on the same machine) | 54 min 11 s (275 CPU-minutes; mutants stage 931 s); closing line `439 passed, 4 failed`: the two FEC known issues, `vg_tsel_grant_nc8` (file list) and mutant M12 (cannot apply: its drawn line occurs twice since the statistics register block gained the per-filter window), the last two mended in the next commit (each passes alone: the proof task, and M12 KILLED by `stats_rmw_2cls`); not repeated on the final commit | 30 minutes (aim) | `.ci/run` |
+| Test runs (`.ci/run` of c67a36f) | 327 passed, 0 failed; 2 runs of the known-issue tests below failed (printed as KNOWN) | all pass | `make test` |
+| `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of c67a36f, the tree of this README less its last two sentences, 8 cores, empty HOME) | 45 min 53 s (289 CPU-minutes; formal 649 s beside the tests, mutants 971 s); closing line `441 passed, 0 failed` (make test 327 passed, 2 runs of the known-issue tests KNOWN; formal 20 of 20; coverage 53 checks, 3 KNOWN holes; mutants 32 of 32). The run before it (275415f, two layouts on the same machine): 54 min 11 s, `439 passed, 4 failed` (the two FEC runs now known issues, the grant proof's file list and mutant M12, mended in ff2beb5) | 30 minutes (aim) | `.ci/run` |
 | RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties (`.ci/run` of 275415f) | 96.04 % (1745 / 1817); 97.25 % (3787 / 3894); 22 of 22; 13 of 16, the other three known holes (KNOWN); units under 90 % (printed, not checked): common lines 83.5 %, psfp lines 89.1 % | 90 %; 90 %; all; all | `make coverage` |
 | Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | commit a9067b5 (FEC, merge, selector, framer and TX queue changes of this release in; the RX classifier page links, the /E/ gap, the cut-through read and the guard-band summary came later and were not synthesized in both configurations): gateway 444,078 cells, 70,780 flops, core +404.7 ps, host +2262.2 ps, TX PMA +1648.3 ps, RX PMA +1412.5 ps; sensor port 291,384 cells, 49,364 flops, core +407.7 ps, host +2402.6 ps, TX PMA +1648.3 ps, RX PMA +1321.5 ps (`syn/README.rst`) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
 
@@ -481,8 +481,8 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   tests build their own two (their package replaces the shared one, with their probe and
   checkers); every bench is built with coverage (runs about 1.42 times the CPU); long sweeps
   run on one seed. `make coverage` and `make mutants` run after `make test` (each mutant
-  builds its own bench from its copy of the tree). `.ci/run` took 54 minutes against the aim
-  of 30, on a machine that also ran two layouts. The planted bugs outside the 30-mutant table
+  builds its own bench from its copy of the tree). `.ci/run` took 46 minutes against the aim
+  of 30 (54 on a machine that also ran two layouts). The planted bugs outside the 30-mutant table
   (`dv/tests/stats/run_mutants.sh`, `dv/scripts/run_mutants_tb.py`, the power checkers'
   planted bugs in the test plan and `dv/formal/README.rst`) are run by hand.
 - Mutation campaign (`make mutants`): the copies are taken from the working tree, so a file
