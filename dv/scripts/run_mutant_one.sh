@@ -36,13 +36,17 @@ else
   tar -C "$root" --exclude=build -cf - Makefile rtl dv | tar -C "$d/tree" -xf -
 fi
 [ -f "$d/tree/$file" ] || verdict "FAIL $id: cannot apply ($file not in the copy)"
-[ "$base" -eq 1 ] && { old="$new"; result=BASE; }
-OLD="$old" NEW="$new" python3 - "$d/tree/$file" > "$d/apply.txt" 2>&1 <<'PY'
+# A BASE run keeps the copy unmutated.
+if [ "$base" -eq 1 ]; then
+  result=BASE
+  at="unmutated"
+else
+  OLD="$old" NEW="$new" python3 - "$d/tree/$file" > "$d/apply.txt" 2>&1 <<'PY'
 import os
 import sys
 p = sys.argv[1]
-# "\\n" in a row's text stands for a line break: a row whose drawn line now occurs more than
-# once gives the line before it as context (only the drawn line differs between old and new).
+# A backslash and n in a row's text stand for a line break: a row whose drawn line now occurs
+# more than once gives the line before it as context (only the drawn line differs).
 old = os.environ["OLD"].replace("\\n", "\n")
 new = os.environ["NEW"].replace("\\n", "\n")
 s = open(p).read()
@@ -53,11 +57,10 @@ if n != 1 or old == new:
 open(p, "w").write(s.replace(old, new, 1))
 print(f"applied at line {s[:s.index(old)].count(chr(10)) + 1}")
 PY
-apply_rc=$?
-[ "$base" -eq 1 ] && apply_rc=0
-[ "$apply_rc" -eq 0 ] || verdict "FAIL $id: cannot apply ($(cat "$d/apply.txt"), drawn line $line of $file)"
-at="$(cat "$d/apply.txt")"
-[ "$base" -eq 1 ] && at="unmutated"
+  [ $? -eq 0 ] ||
+    verdict "FAIL $id: cannot apply ($(cat "$d/apply.txt"), drawn line $line of $file)"
+  at="$(cat "$d/apply.txt")"
+fi
 # Run-time plusargs of the row (a tighter +WATCHDOG, so that a hang ends by the test's cycle
 # watchdog within the runner's wall-clock limit), added to the test in the copy only.
 if [ "$plus" != "-" ]; then
