@@ -68,15 +68,20 @@ macro                       gateway         sensor port
 ==========================  ==============  =====================================================
 fakeram7_256x256            16              \- (TX and RX packet buffers, eight each)
 fakeram_256x128             \-              2 (TX and RX packet buffers)
-fakeram_256x64              1               \- (TX queue manager, descriptor RAM)
+fakeram_256x64              2               \- (gateway: TX queue manager descriptor RAM;
+                                            stream-gate list RAM, 8 gates x 2 banks x 16
+                                            entries of 64 bits)
 fakeram7_128x64             8               \- (gateway selector list banks: two banks of two
-                                            halves, two macros side by side each; from the
-                                            wrapper's mapping, no netlist counted yet)
+                                            halves, two macros side by side each)
+fakeregfile_128x64          12              10 (statistics: live and snapshot RAMs of the four
+                                            pipes, and of the per-stream-filter pipe, two
+                                            each on the gateway, one each on the sensor port)
 ==========================  ==============  =====================================================
 
-Counts are those of the synthesized netlists (``make synth``, ``make synth CFG=sensor``). The
-macros have no write mask and no reset; the RAM wrappers write whole words and the design
-never reads a word it has not written.
+Counts are those of the elaborated design of each configuration as the RAM wrappers map it
+(``make elab``: the Yosys ``stat`` of the flattened design in ``build/elab/<cfg>.log``), not of
+a synthesized netlist. The macros have no write mask and no reset; the RAM wrappers write whole
+words and the design never reads a word it has not written.
 
 Software
 --------

@@ -108,8 +108,11 @@ Host RX stream (AXI4-Stream master, ``clk_host``) from rxcls
 ``m_axis_rx_tvalid``, ``m_axis_rx_tready``, ``m_axis_rx_tdata[HDW-1:0]``,
 ``m_axis_rx_tkeep[HDW/8-1:0]`` (all ones except the last beat), ``m_axis_rx_tlast``,
 ``m_axis_rx_tdest[2:0]`` (class), ``m_axis_rx_tuser[95:0]`` valid on the last beat: status [15:0]
-(bits in ``vg_sideband.vh``), timestamp [95:16] (seconds [95:48], nanoseconds [47:16]). The frame
-includes its FCS. TDEST and TUSER are held constant on every beat of a frame.
+([0] FCS_ERR, [1] CODE_ERR, [2] RUNT, [3] JABBER, [4] OVERSIZE, [5] PMAC, [6] VLAN, [7] TS_VALID,
+[9:8] match kind (0 unicast table hit, 1 multicast: hash or ``MCAST_ALL``, 2 broadcast, 3
+promiscuous), [10] LINK_ERR, [11] FRAG_ERR, [12] MAC_CTRL, [13] SFD_ERR), timestamp [95:16]
+(seconds [95:48], nanoseconds [47:16]). The frame includes its FCS. TDEST and TUSER are held
+constant on every beat of a frame.
 
 Datapath reset is the one exception to the valid/ready rule: while the datapath is held in
 reset (any external reset or ``MAC_CTRL.SOFT_RST``), ``m_axis_rx_tvalid`` is low, and a beat
@@ -123,7 +126,9 @@ Completion stream (AXI4-Stream master, ``clk_host``)
 
 ``m_axis_cpl_tvalid``, ``m_axis_cpl_tready``, ``m_axis_cpl_tdata[95:0]`` (timestamp [79:0], ID
 [87:80], status [95:88]), ``m_axis_cpl_tlast`` (always 1). One beat per timestamped frame, in
-departure order. Driven by the time-stamp unit.
+departure order. A timestamped frame that the TX queue drops before it starts (abort, oversize,
+queue limit) gets no completion; one ended with /E/ after it started gets one with ABORTED.
+Driven by the time-stamp unit.
 
 txq and tsel (``clk_core``)
 ---------------------------

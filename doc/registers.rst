@@ -62,7 +62,13 @@ offset   name           acc   lock   reset       fields
                                                  shapers, [16] 25G capable, [23:20] log2(TX
                                                  buffer KB), [27:24] log2(RX buffer KB), [31:28]
                                                  log2(GCL entries)
-0x010    MAC_CTRL       RW           0x00000000  [0] TX_EN, [1] RX_EN, [4] SPEED_25G (reads 0
+0x010    MAC_CTRL       RW           0x00000000  [0] TX_EN (clear: no new frame is granted;
+                                                 frames already granted and the frame on the
+                                                 line are sent whole), [1] RX_EN (clear: a
+                                                 frame that starts while it is clear is
+                                                 discarded and not counted; a frame already
+                                                 started is received to its end), [4]
+                                                 SPEED_25G (reads 0
                                                  and ignores writes without 25G), [8] SOFT_RST
                                                  (holds the whole datapath in reset while 1; set
                                                  it while changing SPEED_25G)
@@ -467,7 +473,9 @@ offset   name               acc   reset       fields
                                               MAC control frame to this DA acts as one to
                                               01-80-C2-00-00-01
 0x008    RXM_STATION_HI     RW    0           [15:0] station address octets 4..5
-0x00C    RXM_FC_STATUS      RO    0           [NC-1:0] ``rxm_pause``: the class is paused
+0x00C    RXM_FC_STATUS      RO    0           [NC-1:0] ``rxm_pause``: the class is paused;
+                                              cleared, with the quanta timers, by the
+                                              datapath reset
 =======  =================  ====  ==========  ===================================================
 
 A good PAUSE or PFC frame is a frame of either MAC (an express frame, or a preemptable frame
@@ -516,7 +524,8 @@ unicast DA (octet 0 bit 0 clear) matches a valid entry of the 16-entry table; or
 (octet 0 bit 0 set, not broadcast) has its hash bin set, or ``MCAST_ALL``; or ``PROMISC``. The
 hash bin is the low eight bits of the CRC-32 of the six DA octets computed as the FCS is (the
 value Python's ``zlib.crc32`` returns for those octets); bin ``b`` is bit ``b[4:0]`` of
-``RXC_MC_HASH[b[7:5]]``. The match kind goes into the RX status.
+``RXC_MC_HASH[b[7:5]]``. The match kind goes into the RX status [9:8]: 0 unicast table hit, 1
+multicast (hash or ``MCAST_ALL``), 2 broadcast, 3 promiscuous.
 
 Class: a frame whose Ethertype at octets 12..13 is 0x8100, or 0x88A8 (outer tag; the PCP is
 taken from the outer tag), gets the class ``RXC_PCP_MAP[PCP]``; an untagged frame gets
@@ -674,7 +683,7 @@ offset   name                 acc      lock  reset  fields
                                                     (PSFPAdminIPV); [12] INV_RX_EN
                                                     (GateClosedDueToInvalidRxEnable); [13]
                                                     OCT_EX_EN (GateClosedDueToOctetsExceededEnable)
-0x804    PSG_STATUS           RO/W1C         0      [0] STATE (gate state in effect, list or
+0x804    PSG_STATUS           RO/W1C         0x3    [0] STATE (gate state in effect, list or
                                                     admin), [1] OPEN (what a query answers now),
                                                     [2] IPV_VALID, [6:4] IPV (in effect), [16]
                                                     CLOSED_INV_RX (W1C), [17] CLOSED_OCT (W1C),

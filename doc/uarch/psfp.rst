@@ -636,7 +636,8 @@ Config change and starts (per gate, as the selector's list config and cycle time
   (``tsu_time_step``) while the list runs with no change pending, restart it: the resolver
   gives the first cycle start of the operational base time at or after ``N`` and a start job
   places entry 0 there. A time step with a change pending resolves CCT again and stops the old
-  list until the new one starts.
+  list until the new one starts (the step stops the old list first, so it does not set
+  ``CFG_CHANGE_ERR``).
 * ``GATE_ENABLE`` written 0 stops the list and cancels a pending change; the gate shows
   ``ADMIN_STATE`` and ``ADMIN_IPV``.
 

@@ -31,8 +31,8 @@ APB access sequence
 2. The request word is offered to the request handshake until taken.
 3. In ``clk_core`` the bridge takes the word, pulses ``rb_req[window]`` and holds ``rb_wr``,
    ``rb_addr`` and ``rb_wdata`` until the window's ``rb_ack``. A window whose bit in
-   ``BUILT_WINDOWS`` is low (0xC000 and 0xE000 upwards in this release: the top sets bits 0 to
-   11 and 13) is answered at
+   ``BUILT_WINDOWS`` is low (0xE000 upwards in this release: the top sets bits 0 to 13) is
+   answered at
    once with an error, and so is an address whose bits [1:0] are not zero (it never reaches
    ``rb_addr``); a window that does not answer within 32 cycles is answered with an error.
 4. The answer word crosses back; PREADY rises for one cycle with PRDATA (zero on an error) and

@@ -210,7 +210,8 @@ after the last word of the previous frame has passed the delay line.
 
 Address filter (register map, rxcls window): accept when broadcast and ``BCAST_EN``; unicast and
 a valid table hit; multicast (not broadcast) and its hash bin set or ``MCAST_ALL``; or
-``PROMISC``. Match kind into status [9:8]: broadcast, unicast hit, multicast, else promiscuous.
+``PROMISC``. Match kind into status [9:8], in this order of precedence: broadcast (code 2), unicast
+table hit (0), multicast, by hash or ``MCAST_ALL`` (1), else promiscuous (3).
 VLAN bit (status [6]) is set for a tagged frame. The other status bits pass unchanged.
 
 Write contexts
@@ -317,7 +318,8 @@ frame's context treats an open frame ended by a ``sof`` as a bad drop, as before
 
 Frame end: a frame dropped by the address filter is discarded from its first word, takes no
 page and makes a FILTER record. A runt (status ``RUNT``) is always dropped, and a frame
-with ``status & VG_RXS_BAD_MASK`` is dropped unless ``FWD_BAD``; both make a BAD_DROP record and
+with any of FCS_ERR, CODE_ERR, JABBER, OVERSIZE, LINK_ERR, FRAG_ERR or SFD_ERR in its status
+(``VG_RXS_BAD_MASK``) is dropped unless ``FWD_BAD``; both make a BAD_DROP record and
 return their pages. Stream filtering and policing (psfp page, "Classifier interface"): a frame
 with the start discard is dropped at its first line like a MAC control frame (no page); a frame
 with the end discard is dropped at its ``eof`` (pages returned by RET); both make a record with
@@ -625,8 +627,9 @@ Deviations and limits
   from ``rxm_nbytes``.
 * ``m_axis_rx_tuser`` and ``m_axis_rx_tdest`` are driven on every beat of a frame (constant);
   the interface requires them only on the last beat.
-* Strict priority is decided one frame ahead: a higher-class frame that completes after the
-  next frame has been selected goes after that frame.
+* Strict priority is decided one frame ahead: a higher-class frame waits behind the frames
+  already in the core-to-host FIFOs (up to 8 on the gateway, 4 on the sensor port) and the one
+  selected next.
 * ``rxc_irq_ev[0]`` is one pulse per cycle with a tail drop: tail drops of both contexts in the
   same cycle give one pulse (both records are made).
 * The command FIFOs have no full handling of their own: the bound of "Command FIFO bound" keeps

@@ -276,7 +276,10 @@ Reassembled frame: ``rxm_len`` and the length checks use the reassembled length:
 OVERSIZE over ``pwr_max_len``; JABBER when the frame would pass ``pwr_jabber_len``: the word
 that passes it leaves cut to the room with eof and JABBER, ``rxm_len`` is the cut length, and
 the rest of the frame's fragments are dropped (``cut``) while the reassembly keeps its
-fragment-count checks to its end. The content flags are those of the first fragment.
+fragment-count checks to its end. The content flags are those of the first fragment. A
+preemptable frame ended by /E/ has the last four octets of its last mPacket taken as its CRC
+tail by position, so its length may differ by up to four octets from the same frame ended by
+/E/ on the express MAC.
 
 Reassembly discard
 ~~~~~~~~~~~~~~~~~~
@@ -298,7 +301,8 @@ does not rely on.
 Status (``rxm_status``, with eof)
 ---------------------------------
 
-FCS_ERR, CODE_ERR (not with LINK_ERR), RUNT, JABBER, OVERSIZE (not with JABBER), PMAC (a
+FCS_ERR (not with JABBER or CODE_ERR: their FCS is not checked), CODE_ERR (not with
+LINK_ERR), RUNT, JABBER, OVERSIZE (not with JABBER), PMAC (a
 preemptable frame), TS_VALID (``tsu_rx_ts_en`` sampled at the frame's first word), LINK_ERR,
 FRAG_ERR (the discard marker only), MAC_CTRL (Ethertype 0x8808 at octets 12..13), SFD_ERR.
 VLAN and the match kind are 0 (the classifier fills them).
@@ -376,7 +380,8 @@ Register window (0x8000)
 ------------------------
 
 As in the register map: ``RXM_CTRL`` and the station address (register reset, kept through a
-soft reset) and ``RXM_FC_STATUS``. The per-frame counters of earlier releases (frames, octets,
+soft reset) and ``RXM_FC_STATUS`` (cleared, with the quanta timers, by the datapath reset). The
+per-frame counters of earlier releases (frames, octets,
 errors, merge and flow-control frames) are gone: the statistics unit counts them from the two
 event records (statistics page, RX pipe A), which are unchanged; their offsets answer with
 ``rxm_rb_err``. ``rxm_rb_ack`` one cycle after the request, ``rxm_rb_err`` on an undefined

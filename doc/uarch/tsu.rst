@@ -170,6 +170,9 @@ synthesis at the slow corner.
   ns in the nanoseconds register, ``TSU_OFS_SEC_HI.NEG`` for the whole offset), with the carry
   or borrow into seconds in the same cycle; ``tsu_time_step`` is high in that cycle. A set and
   a step in one write: the set wins.
+* Timestamps near a step or set: a TX or RX timestamp whose reference point is less than 71 ns
+  (25G) or 103 ns (10G) before a step or set may be in the time scale after it (its time is
+  computed after the step from a record of the earlier departure or arrival).
 * Frequency trim: a write of ``TSU_INCR`` is used from the second cycle after the request on
   (the constant expansion takes one cycle). It does not raise ``tsu_time_step``.
 * Read: a read of ``TSU_TIME_NS`` returns the nanoseconds of one cycle and latches the

@@ -243,7 +243,7 @@ slot after the last data slot, which is the slot where an FCS or /T/ that passes
 out.
 
 A frame that is not ready at the earliest start position starts at lane 0 of a later slot
-(the gap is then at least eight octets longer than the minimum) and the deficit count is reset
+(the gap is then at least four octets longer than the minimum) and the deficit count is reset
 to zero.
 
 Deficit idle count
