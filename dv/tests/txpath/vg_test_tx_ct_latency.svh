@@ -18,6 +18,8 @@
 class vg_test_tx_ct_latency extends vg_txp_base;
   int  n_frames = 48;
   real target   = 32.0;
+  int  len_lo   = 128;   // frame lengths drawn, octets with FCS
+  int  len_hi   = 1518;
 
   function new(vg_env env, int tx_bytes);
     super.new("tx_ct_latency", env, tx_bytes);
@@ -25,6 +27,10 @@ class vg_test_tx_ct_latency extends vg_txp_base;
     void'($value$plusargs("N_FRAMES=%d", n_frames));
     void'($value$plusargs("CT_TARGET=%f", target));
   endfunction
+
+  // Hook of a derived test, after the idle time before frame k (here nothing).
+  virtual task before_frame(string tag, int k);
+  endtask
 
   // n frames on an idle line; returns the worst figure and prints the metrics under tag.
   // sf: store-and-forward frames (start block after TLAST), else cut-through ones (start block
@@ -39,7 +45,7 @@ class vg_test_tx_ct_latency extends vg_txp_base;
     int  lvl_max = 0;
     worst = 0.0;
     for (int k = 0; k < n_frames; k++) begin
-      vg_frame        f = mk_frame($urandom_range(7), $urandom_range(1518, 128), 1'b1, 0);
+      vg_frame        f = mk_frame($urandom_range(7), $urandom_range(len_hi, len_lo), 1'b1, 0);
       int             ns0 = probe.sof_t.size();
       int             nh0 = host_frames.size();
       longint         t0;
@@ -51,6 +57,7 @@ class vg_test_tx_ct_latency extends vg_txp_base;
       if (int'(st[7:0]) < lvl_min) lvl_min = int'(st[7:0]);
       if (int'(st[7:0]) > lvl_max) lvl_max = int'(st[7:0]);
       env.g_core.wait_cycles($urandom_range(300, 60));
+      before_frame(tag, k);
       #($urandom_range(2560, 1) * 1ps);
       send(f);
       t0 = env.g_core.vif.cycles;

@@ -13,6 +13,7 @@ package vg_txpath_tests_pkg;
   `include "vg_txp_base.svh"
   `include "vg_test_tx_linerate.svh"
   `include "vg_test_tx_ct_latency.svh"
+  `include "vg_test_tx_ct_latency_cg.svh"
   `include "vg_test_tx_priority.svh"
   `include "vg_test_tx_abort_oversize.svh"
   `include "vg_test_tx_backpressure.svh"
@@ -31,7 +32,12 @@ package vg_txpath_tests_pkg;
     vg_test_tx_sensor         t_sn;
     vg_test_tx_map_change     t_mc;
     vg_test_tx_linerate_sched t_ls;
+    vg_test_tx_ct_latency_cg  t_cg;
     case (name)
+      "tx_ct_latency_cg_25g": begin
+        t_cg = new(env, tx_bytes);
+        return t_cg;
+      end
       "tx_linerate_25g": begin
         t_lr = new(env, tx_bytes);
         return t_lr;
