@@ -14,21 +14,55 @@ Structure
 ::
 
    TX sources (txq, txmm, txfr, tsu) --> source FIFOs --> TX decoder --> mask FIFO A --> emitter A --> RMW pipe A (live, snapshot)
-                                                                    \--> mask FIFO B --> emitter B --> RMW pipe B (live, snapshot)
+                                                                    |--> mask FIFO B --> emitter B --> RMW pipe B (live, snapshot)
+                                                                    \--> mask FIFO C --> emitter C --> RMW pipe C (live, snapshot)
    RX sources (rxm, rxm_mm, rxc)     --> source FIFOs --> RX decoder --> (the same)
    psfp record (psf_st_*)            --> source FIFO  --> PSF decoder --> mask FIFO --> emitter --> RMW pipe PSF0 (filters 0..15)
                                                                     \--> mask FIFO --> emitter --> RMW pipe PSF1 (filters 16..31, gateway)
 
 Each direction (``vg_stats_dir``) has one small FIFO per source (``vg_sync_fifo``), a decoder
-that takes one event per cycle and turns it into two update masks, one per counter pipe, and
-two independent counter pipes. A counter pipe (``vg_stats_pipe``) is an emitter that walks its
-mask FIFO, one counter update per cycle, and a read-modify-write pipeline (``vg_stats_rmw``)
-over two 128 x 64 1R1W RAMs through ``vg_ram_1r1w`` (one ``fakeregfile_128x64`` each on ASAP7):
-the live counters and the snapshot bank. Two pipes per direction carry two updates per cycle;
-the counters are split between them so that no event kind needs more than about ten updates
-in either pipe (below). Four live and four snapshot RAMs in all for these pipes; the per
-stream filter counters have pipes of their own (section "Per stream filter counters": one on
-the sensor port, two on the gateway, each with a live and a snapshot RAM).
+that takes one event per cycle and turns it into three update masks, one per counter pipe, and
+three independent counter pipes. A counter pipe (``vg_stats_pipe``) is an emitter that walks
+its mask FIFO, one counter update per cycle, and a read-modify-write pipeline
+(``vg_stats_rmw``) over two 1R1W RAMs through ``vg_ram_1r1w``: the live counters and the
+snapshot bank. Three pipes per direction carry three updates per cycle; the counters are
+split between them so that every pipe stays below one update per cycle at the worst legal
+event rate (sections "Pipes" and "Worst legal event rate per pipe"). The per stream filter
+counters have pipes of their own (section "Per stream filter counters": one on the sensor
+port, two on the gateway, each with a live and a snapshot RAM).
+
+Pipes
+-----
+
+The register window of a direction has two counter ranges, A and B (section "Counter map");
+the pipes hold them as follows (``vg_stats_dir``, constants in ``vg_stats_impl.vh``; ``CR`` is
+``NUM_CLASSES`` rounded up to 2, 4 or 8). A software access names a window counter; the
+direction sends it to the pipe that holds it.
+
+====  ============================================  ===============================================
+pipe  window counters (pipe counter numbers)        counter RAMs (live and snapshot bank each)
+====  ============================================  ===============================================
+TX A  window A 0..9 and 16..23 (txfr, txmm, tsu)    32 counters, one ``fakeregfile_128x64``
+TX B  window B 0..6 (size bins) and window A        16 counters, one ``fakeregfile_128x64``
+      10..15 (txq drops; numbers 10..15 here, free
+      in window B)
+TX C  window B 16 + c (``TX_CLASS_FRAMES``, at c)   ``2 CR`` counters in flops: 16 x 64 bits on
+      and 32 + c (``TX_PFC_CLASS``, at ``CR`` + c)  the gateway, 4 x 64 on the sensor port
+RX A  window A 0..27 (rxm, rxm_mm, classifier       32 counters, one ``fakeregfile_128x64``
+      drops)
+RX B  window B 0..6, 16 + c, 24 + c, 32 + c (size   64 counters, one ``fakeregfile_128x64``
+      bins, stored class frames and octets, tail
+      drops)
+RX C  window B 40 + c (``RX_PFC_CLASS``, at c)      ``CR`` counters in flops: 8 x 64 bits on the
+                                                    gateway, 2 x 64 on the sensor port
+====  ============================================  ===============================================
+
+So the per-class counters of a PFC frame (eight on the gateway) go to pipe C, its other
+counters to pipes A and B, and the drop records of the TX queue manager, which can come at the
+host bus rate, to TX pipe B, which has one update per frame of the line besides. RAMs of the
+unit: the gateway has 12 ``fakeregfile_128x64`` (TX A, TX B, RX A, RX B, PSF0, PSF1, each live
+and snapshot) and 3,072 counter bits in flops (TX C and RX C, both banks); the sensor port 10
+macros (PSF0 only) and 768 bits in flops.
 
 Counter updates
 ---------------
@@ -90,7 +124,7 @@ that write or earlier. It is copy-on-write with a per-counter epoch bit:
   snapshot RAM, and the bit takes the issue epoch at issue, so only the first operation after
   the instant copies.
 * A sweep walks every counter of the pipe in idle slots and issues a copy for each counter
-  still on the old epoch. When the sweeps of all four pipes are done, ``STATS_STATUS.SNAP_DONE``
+  still on the old epoch. When the sweeps of all pipes are done, ``STATS_STATUS.SNAP_DONE``
   is set and ``stats_irq_ev[0]`` (``IRQ_CAUSE.STATS_SNAP``) pulses. A snapshot command while
   one is in progress is ignored (``SNAP_BUSY`` reads 1); software waits for ``SNAP_DONE``.
 
@@ -99,8 +133,8 @@ Counter reset
 
 A write of ``STATS_CMD.CLEAR`` starts a sweep that writes zero into every counter of every
 pipe through the pipeline. An event update that issues after the clear of its counter is
-counted on top of the zero; updates before it are cleared. ``CLEAR_BUSY`` reads 1 until all
-four sweeps end. A clear command while a snapshot or clear sweep runs is ignored.
+counted on top of the zero; updates before it are cleared. ``CLEAR_BUSY`` reads 1 until the
+sweeps of all pipes end. A clear command while a snapshot or clear sweep runs is ignored.
 
 Initialization after reset
 --------------------------
@@ -170,59 +204,83 @@ clears every counter and every snapshot word, and software does not clear them.
 Event rates and FIFO sizes
 --------------------------
 
-At 25G a minimum frame with minimum IPG occupies 84 octets, 10.5 core cycles. Updates per
-event, pipe A / pipe B (from the tables below): TX frame 5 / 2 (PFC frame 6 / 10, at most one
-per refresh and change of the flow-control state); TX queue, merge or TSU event 1 / 0; RX frame
-5 or 6 / 1 (PFC frame 6 / 9 with all eight classes enabled); RX merge event 1 / 0 (a
-continuation fragment is at least 64 octets); classifier event 1 / 0 (drops) or 0 / 2
-(accepted). So each pipe stays at or below 10 updates per 10.5 cycles for every traffic mix,
-including back-to-back PFC frames with every class enabled, with a software access at most
-every 12 core cycles (an APB access takes longer). Source FIFOs: 8 entries each; mask FIFOs: 4
-entries per pipe. A source FIFO that is full when an event
-arrives loses it: ``STATS_OVF_COUNT`` counts it, ``STATUS.OVERFLOW`` is set and
-``stats_irq_ev[1]`` (``IRQ_CAUSE.STATS_OVF``) pulses. It is never expected; a bound checker
-asserts it.
+At 25G a minimum frame with minimum IPG occupies 84 octets, 10.5 core cycles (a slot). Updates
+per event in pipes A / B / C of its direction (section "Pipes"; counter numbers in "Counter
+map"):
+
+* TX frame (txfr): 5 / 1 / 1 (the size bin in B, the class frames in C); a frame ended with /E/
+  3 / 1 / 1; a PAUSE frame 6 / 1 / 1; a PFC frame 6 / 1 / 1 + n, with n the classes of its
+  enable vector (up to ``NUM_CLASSES``).
+* TX queue manager record (txq): 0 / k / 0, k its flags (one per event kind of that cycle).
+* Merge record (txmm) and TSU record: one update per flag, in A.
+* RX frame (rxm): 5 or 6 / 1 / 0 for a good frame (a frame of legal length with an FCS or code
+  error: 5 / 1 / 0); a PFC frame 6 / 1 / n with n as above; each further error kind of the
+  same frame (SFD, code, link error) adds one in A.
+* RX merge record (rxm_mm): one update per flag, in A.
+* Classifier record (rxc): a filter, bad or discard drop 1 / 0 / 0; a stored frame 0 / 2 / 0
+  (class frames and octets); a tail drop 0 / 1 / 0.
+
+Source FIFOs: 8 entries each; mask FIFOs: 4 entries per pipe. The decoder takes one record
+per cycle and pushes the three masks of a record together (it waits while a mask FIFO it needs
+is full). A source FIFO that is full when an event arrives loses it: ``STATS_OVF_COUNT``
+counts it, ``STATUS.OVERFLOW`` is set and ``stats_irq_ev[1]`` (``IRQ_CAUSE.STATS_OVF``)
+pulses. It is never expected at the rates below; a bound checker asserts it.
 
 Worst legal event rate per pipe
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The paragraph above bounds the events of each source; the pipes must also take the software
-operations and the sweep steps. Worst legal load of each pipe at 25G, every source at its
-maximum at once, in updates per core cycle (a minimum frame slot is 10.5 cycles; a software
-operation is one pipeline operation of the pipe of its counter, at most one per 12 cycles by
-the paragraph above; snapshot, clear and init sweep steps take only slots that no update or
-software operation wants, so they add nothing to the load but need a free slot to progress).
-These figures come from the counter map below by reasoning; no make target measures them.
+Worst legal load of each pipe of this design at 25G on the gateway (eight classes), every
+source at its maximum at once, in updates per core cycle. Rates of the sources: one frame per
+slot on the line and on the receive side, each with its records of txfr, rxm and rxc; back to
+back PFC frames with every class enabled are legal on both sides. One merge record per slot
+on each side (an mPacket end; a continuation fragment is at least 64 octets) with at most two
+flags, and one TSU record per slot (a completion belongs to a transmitted frame). Records of the
+TX queue manager at up to one per host beat (host frames of one beat dropped at the host bus
+rate, 250 / 390.625 = 0.64 per core cycle), plus one cut-through underrun per slot; these do not
+use the line, so they add to a full line of frames sent from the buffer. Software operations:
+a counter low-word access is one pipeline operation of the pipe that holds the counter, at most
+one per 12 core cycles over both windows (one APB access at a time, at least 12 core cycles
+each; 0.083 per cycle) even when software reads without pause. Snapshot and clear sweep steps
+take only slots that no update or software operation wants: they add nothing to the load and
+progress in the free slots. These figures come from the rules above by reasoning; no make
+target measures them.
 
-* TX pipe A: a data frame on the line every slot (5 updates, ``TX_*`` 0..7), a continuation
-  mPacket every slot (``MM_FRAG_TX``, 1), a dropped completion every slot (``TS_CPL_DROPS``, 1)
-  and a host frame dropped by txq at the host bus rate (a 64-octet frame is four beats of
-  128 bits at 250 MHz, 6.25 core cycles: 1 update each): 5/10.5 + 1/10.5 + 1/10.5 + 1/6.25 =
-  0.83, with software operations 0.91. Back-to-back PFC frames give 6/10.5 = 0.57.
-* TX pipe B: back-to-back PFC frames with all eight classes enabled: 10 updates each (size
-  bin, class frames, eight ``TX_PFC_CLASS``), 10/10.5 = 0.952; with software operations on TX
-  pipe B counters every 12 cycles, 0.952 + 0.083 = 1.036 updates per cycle: **more than one
-  per cycle**. Data frames give 2/10.5 = 0.19.
-* RX pipe A: a received frame every slot (6 updates), a merge event every slot (1) and a
-  classifier filter, bad or discard event every slot (1): 8/10.5 = 0.76, with software
-  operations 0.84.
-* RX pipe B: back-to-back received PFC frames with all eight classes enabled, 9 updates each
-  (size bin, eight ``RX_PFC_CLASS``), and, when ``RXC_CTRL.FWD_CTL`` passes them to the host,
-  2 more for the stored class frames and octets: 11/10.5 = 1.048 updates per cycle, **more
-  than one per cycle without any software operation** (1.13 with them); without ``FWD_CTL``,
-  9/10.5 + 1/12 = 0.94. A tail drop of the classifier counts in RX pipe B (``n = 32 + c``), not in
-  pipe A as the paragraph above's "1 / 0 (drops)" says for every classifier drop; data frames
-  give at most 1 + 2 = 3 per slot (0.29).
+========  ================================================================  ========  ==========
+pipe      worst load                                                        updates   with
+                                                                            per       software
+                                                                            cycle
+========  ================================================================  ========  ==========
+TX A      a frame every slot (at most 6: a PFC or PAUSE frame, or a data    0.857     0.940
+          frame's 5 with its last fragment), two merge flags and one TSU
+          drop per slot: 9 / 10.5
+TX B      a size bin per slot (1 / 10.5 = 0.095), txq drops at the host     0.831     0.914
+          bus rate (0.640) and a cut-through underrun per slot (0.095)
+TX C      PFC frames of every class back to back: class frames and eight    0.857     0.940
+          ``TX_PFC_CLASS`` per slot, 9 / 10.5
+RX A      a frame every slot (6), a merge record (up to 2) and a            0.857     0.940
+          classifier drop per slot: 9 / 10.5
+RX B      a size bin and a stored frame (2) per slot: 3 / 10.5              0.286     0.369
+RX C      PFC frames of every class back to back, stored or not: eight      0.762     0.845
+          ``RX_PFC_CLASS`` per slot, 8 / 10.5
+PSF0/1    one record per frame context end, 4 per 10.5 cycles sustained     0.381     0.464
+          (section "Per stream filter counters")
+========  ================================================================  ========  ==========
 
-So the claim of the paragraph above (each pipe at or below 10 updates per 10.5 cycles, with a
-software access at most every 12 cycles) does not give one update per cycle in TX pipe B with
-software operations, nor in RX pipe B with forwarded PFC frames. At such a load the mask FIFO
-and then the source FIFOs of that direction fill: the excess is at least 0.036 updates per
-cycle, so about 12 queued entries (8 in a source FIFO, 4 in the mask FIFO) are lost to
-``STATS_OVF_COUNT`` after a few hundred cycles, and a snapshot or clear sweep finds no free
-slot in that pipe while the load lasts. This is a limit of the design as built, found by
-reasoning; it is not measured by a make target (a top-level test at this rate is not
-written).
+So every pipe stays below one update per cycle with continuous software access, and has at
+least 6 % of its cycles free for the sweeps: a sweep over ``S`` counters needs ``S`` free slots
+at most, about ``S / (1 - load)`` cycles (TX A and RX A, 32 counters: about 530 cycles; TX C,
+16: about 270; the others less than 300). The decoder of the TX direction takes at most
+0.64 + 0.095 (underruns) + 3 x 0.095 (txfr, txmm, tsu) = 0.93 records per cycle, the RX
+decoder 3 x 0.095 = 0.29. With fewer classes the C loads are lower (sensor port, two classes:
+TX C 3 / 10.5, RX C 2 / 10.5), and at 10G every line rate is 2.5 times lower.
+
+What the figures assume, and where a load could exceed them: hold and verification merge
+events are counted as one extra flag per slot, but they come from the gate control list and the
+verify timer, far less often; an RX frame with several error kinds at once (SFD, code and link
+error with an FCS error) has up to 8 updates in RX A, and a run of such frames in every slot with
+merge and classifier records would reach 11 / 10.5 + 0.083 = 1.13 in RX A. Such frames are not
+legal traffic (a link error ends the link for much longer than a slot), and the design does not
+cover them; the loss would be counted (``STATS_OVF_COUNT``).
 
 Latency: an event is counted 5 to 7 cycles after its record (FIFO, decode, mask FIFO, emitter,
 issue, add, write) when its pipe is idle. A software read is acknowledged 5 cycles after its
@@ -231,12 +289,13 @@ request (decode, issue, add, return, ack).
 Counter map
 -----------
 
-Byte offsets in the STATS window: TX pipe A counters at ``0x400 + 8 * n`` (n = 0..31), TX pipe B
-at ``0x500 + 8 * n`` (n = 0..63), RX pipe A at ``0x800 + 8 * n``, RX pipe B at ``0x900 + 8 * n``;
+Byte offsets in the STATS window: TX window A counters at ``0x400 + 8 * n`` (n = 0..31), TX
+window B at ``0x500 + 8 * n`` (n = 0..63), RX window A at ``0x800 + 8 * n``, RX window B at
+``0x900 + 8 * n`` (the pipe that holds each: section "Pipes");
 the low word at the offset, the high word at offset + 4. An offset in these ranges that names
 no counter below answers PSLVERR. Per-class counters exist for classes ``0..NUM_CLASSES-1``.
 
-TX pipe A (``TXA``, offset 0x400):
+TX window A (``TXA``, offset 0x400):
 
 ==  ===================  ==========================================================================
 n   name                 counts
@@ -267,12 +326,12 @@ n   name                 counts
 23  MM_LINK_ABORT        suspended preemptable frames ended with /E/ after a link failure (txmm)
 ==  ===================  ==========================================================================
 
-TX pipe B (``TXB``, offset 0x500): n = 0..6 size bins of all frames sent: 64, 65-127, 128-255,
+TX window B (``TXB``, offset 0x500): n = 0..6 size bins of all frames sent: 64, 65-127, 128-255,
 256-511, 512-1023, 1024-1518, 1519 and longer (``TX_BIN_64`` .. ``TX_BIN_1519_MAX``); n =
 16 + c frames of class c (``TX_CLASS_FRAMES``); n = 32 + c PFC frames sent with the enable bit
 of class c set (``TX_PFC_CLASS``).
 
-RX pipe A (``RXA``, offset 0x800):
+RX window A (``RXA``, offset 0x800):
 
 ==  ===================  ==========================================================================
 n   name                 counts
@@ -308,7 +367,7 @@ n   name                 counts
 27  RX_DISCARDS          reassemblies discarded in the classifier (rxc)
 ==  ===================  ==========================================================================
 
-RX pipe B (``RXB``, offset 0x900): n = 0..6 size bins of every frame received, 64 .. 1519 and
+RX window B (``RXB``, offset 0x900): n = 0..6 size bins of every frame received, 64 .. 1519 and
 longer (frames under 64 octets are in ``RX_UNDERSIZE``/``RX_FRAGMENTS``); n = 16 + c frames
 stored in class c, n = 24 + c their octets, n = 32 + c frames of class c tail-dropped (rxc); n
 = 40 + c good PFC frames received with the enable bit of class c set.

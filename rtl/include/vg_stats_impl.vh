@@ -6,7 +6,14 @@ localparam integer VG_SST_DEPTH      = 128; // words of each counter RAM (fakere
 localparam integer VG_SST_IDX_W      = 7;
 localparam integer VG_SST_CNT_W      = 64;
 localparam integer VG_SST_A_SLOTS    = 32;  // counters of pipe A per direction
-localparam integer VG_SST_B_SLOTS    = 64;  // counters of pipe B per direction
+localparam integer VG_SST_TXB_SLOTS  = 16;  // counters of TX pipe B (window B 0..6, txq)
+localparam integer VG_SST_RXB_SLOTS  = 64;  // counters of RX pipe B (window B 0..39)
+// Window counters held by another pipe (doc/uarch/stats.rst, "Pipes"): TX window A counters
+// 10..15 (txq) are TX pipe B counters 10..15; the per-class counters of window B from C_BASE
+// on are pipe C counters (TX: class frames at c, PFC classes at CR + c; RX: PFC classes at c).
+localparam [31:0]  VG_SC_TXA_IN_B       = 32'h0000_fc00;
+localparam integer VG_SC_TXB_C_BASE     = 16;
+localparam integer VG_SC_RXB_C_BASE     = 40;
 localparam integer VG_SST_EV_W       = 41;  // event record: len, class, flags, vec
 localparam integer VG_SST_SRC_DEPTH  = 8;   // source FIFO words
 localparam integer VG_SST_MSK_DEPTH  = 4;   // mask FIFO words per pipe

@@ -1,7 +1,7 @@
 // vg_stats: statistics unit: RMON, per-class, merge and drop counters of both directions.
 //
 // Function: the TX direction counts the event records of txq, txmm, txfr and tsu, the RX
-// direction those of rxm (frames), rxm_mm (merge) and rxc (classifier), each in two
+// direction those of rxm (frames), rxm_mm (merge) and rxc (classifier), each in three
 // read-modify-write pipes over 1R1W counter RAMs with a snapshot bank (vg_stats_dir); the
 // STATS window (vg_stats_regs) reads and writes the counters through the pipes, takes the
 // snapshot and clear commands and reports overflow. After every datapath reset each pipe

@@ -12,7 +12,7 @@
 // Handshakes: push must not be high while full; upd_valid/upd_ready (an update issues in a
 // cycle with both high; upd_valid does not wait for upd_ready).
 module vg_stats_emit #(
-  parameter integer          MW       = 32,          // mask slots: 8, 32 or 64
+  parameter integer          MW       = 32,          // mask slots: 8, 16, 32 or 64
   parameter integer          DEPTH    = 4,
   parameter         [MW-1:0] LEN_MASK = {MW{1'b0}},
   parameter integer          HAS_BASE = 0            // 1: masks carry push_base
@@ -39,7 +39,7 @@ module vg_stats_emit #(
 );
 
   generate
-    if (MW != 8 && MW != 32 && MW != 64) begin : g_bad_mw
+    if (MW != 8 && MW != 16 && MW != 32 && MW != 64) begin : g_bad_mw
       vg_param_error_mw u_error ();
     end
     if (HAS_BASE != 0 && HAS_BASE != 1) begin : g_bad_has_base

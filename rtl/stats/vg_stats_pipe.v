@@ -10,11 +10,12 @@
 // cycles after it issues; software answers three cycles after sw_req (vg_stats_rmw).
 // Handshakes: push must not be high while full; sw_req one cycle, one every four at most.
 module vg_stats_pipe #(
-  parameter integer          MW       = 32,          // mask slots: 8, 32 or 64
+  parameter integer          MW       = 32,          // mask slots: 8, 16, 32 or 64
   parameter integer          DEPTH    = 4,           // mask FIFO words
   parameter         [MW-1:0] LEN_MASK = {MW{1'b0}},  // slots that add the length
   parameter integer          HAS_BASE = 0,           // 1: masks carry a counter base
-  parameter integer          SLOTS    = 32           // counters of the pipe, 2..128
+  parameter integer          SLOTS    = 32,          // counters, a power of two 2..128
+  parameter integer          FLOPS    = 0            // 1: counters in flops, 0: in macros
 ) (
   // Clock and datapath reset
   input  wire          clk,
@@ -85,7 +86,8 @@ module vg_stats_pipe #(
   end
 
   vg_stats_rmw #(
-    .SLOTS(SLOTS)
+    .SLOTS(SLOTS),
+    .FLOPS(FLOPS)
   ) u_rmw (
     .clk      (clk),
     .rst_n    (rst_n),

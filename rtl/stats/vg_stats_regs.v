@@ -2,9 +2,9 @@
 //
 // Function: decodes the core register bus. Control registers answer one cycle after the
 // request. A counter low-word read or write becomes one operation of the counter pipe that
-// holds the counter (TX or RX, pipe A or B); the answer comes when that pipe acknowledges
-// (five cycles after the request), the high word of a read is latched for a following read of
-// the high word. A pipe that does not answer within ACK_WAIT cycles (it is in datapath reset)
+// holds the counter (TX or RX, window A or B; vg_stats_dir picks the pipe); the answer comes
+// when that pipe acknowledges (five cycles after the request), the high word of a read is
+// latched for a following read of the high word. A pipe that does not answer within ACK_WAIT cycles (it is in datapath reset)
 // ends the access with an error. Offsets that name no counter answer an error. STATUS.INIT_DONE
 // is the pipes' init sweep done (clr_busy covers it, so no command starts during it).
 // The per stream filter window (0xD000, rb_req_psf, psf_rb_*) holds counters only: counter k
@@ -32,7 +32,7 @@ module vg_stats_regs #(
   output reg         psf_rb_ack,
   output reg  [31:0] psf_rb_rdata,
   output reg         psf_rb_err,
-  // Counter operations: pipe select one-hot {RX B, RX A, TX B, TX A}
+  // Counter operations: window select one-hot {RX B, RX A, TX B, TX A}
   output reg  [ 3:0] sw_req,
   output reg  [ 2:0] sw_kind,
   output reg  [ 6:0] sw_idx,

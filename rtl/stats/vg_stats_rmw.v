@@ -11,12 +11,14 @@
 // value, writes the live word with its result and the snapshot word with zero, and sets the bit
 // at issue. The init sweep runs from the reset and clears every counter no operation has
 // reached (init_busy until it has passed the last one).
+// RAMs: 128 words (one fakeregfile_128x64 each), or SLOTS words of flops with FLOPS.
 // Latency: sw_ack and sw_rdata three cycles after sw_req; an update is in the RAM two cycles
 // after it issues, and a later operation on the same counter sees it at once.
 // Handshakes: sw_req is a one-cycle request that always issues in its cycle (the caller sends
 // at most one every four cycles); upd_ready is low only in a cycle with sw_req.
 module vg_stats_rmw #(
-  parameter integer SLOTS = 32  // counters in use, 2..128; the sweeps cover 0..SLOTS-1
+  parameter integer SLOTS = 32,  // counters in use, a power of two 2..128; sweeps: 0..SLOTS-1
+  parameter integer FLOPS = 0    // 1: SLOTS words of flops per bank, 0: 128-word macros
 ) (
   // Clock and datapath reset
   input  wire        clk,
@@ -44,12 +46,22 @@ module vg_stats_rmw #(
   `include "vg_stats_impl.vh"
 
   generate
-    if (SLOTS < 2 || SLOTS > VG_SST_DEPTH) begin : g_bad_slots
+    if (SLOTS < 2 || SLOTS > VG_SST_DEPTH || (SLOTS & (SLOTS - 1)) != 0) begin : g_bad_slots
       vg_param_error_slots u_error ();
+    end
+    if (FLOPS != 0 && FLOPS != 1) begin : g_bad_flops
+      vg_param_error_flops u_error ();
+    end
+    if (FLOPS == 1 && SLOTS * VG_SST_CNT_W > 4096) begin : g_bad_flop_size
+      vg_param_error_flop_size u_error ();
     end
   endgenerate
 
   localparam integer SW = $clog2(SLOTS);
+  // FLOPS: SLOTS words per bank, which the RAM wrapper maps to flops (at most 4096 bits);
+  // otherwise one 128-word macro per bank.
+  localparam integer RDEPTH = (FLOPS != 0) ? SLOTS : VG_SST_DEPTH;
+  localparam integer RAW = $clog2(RDEPTH);
   localparam integer LAST_I = SLOTS - 1;
   localparam [6:0] LAST_SLOT = LAST_I[6:0];
   localparam [7:0] SLOTS_8 = SLOTS[7:0];
@@ -210,31 +222,31 @@ module vg_stats_rmw #(
 
   vg_ram_1r1w #(
     .W    (VG_SST_CNT_W),
-    .DEPTH(VG_SST_DEPTH),
+    .DEPTH(RDEPTH),
     .OREG (0)
   ) u_live (
     .clk  (clk),
     .rst_n(rst_n),
     .we   (w_live_we_q),
-    .waddr(w_idx_q),
+    .waddr(w_idx_q[RAW-1:0]),
     .wdata(w_live_q),
     .re   (live_re_w),
-    .raddr(i_idx_q),
+    .raddr(i_idx_q[RAW-1:0]),
     .rdata(live_rdata_w)
   );
 
   vg_ram_1r1w #(
     .W    (VG_SST_CNT_W),
-    .DEPTH(VG_SST_DEPTH),
+    .DEPTH(RDEPTH),
     .OREG (0)
   ) u_snap (
     .clk  (clk),
     .rst_n(rst_n),
     .we   (w_snap_we_q),
-    .waddr(w_idx_q),
+    .waddr(w_idx_q[RAW-1:0]),
     .wdata(w_snap_q),
     .re   (snap_re_w),
-    .raddr(i_idx_q),
+    .raddr(i_idx_q[RAW-1:0]),
     .rdata(snap_rdata_w)
   );
 
@@ -360,5 +372,9 @@ module vg_stats_rmw #(
       sw_rdata <= (a_kind_q == VG_SOP_READ_SNAP) ? (a_ini_q ? 64'd0 : snap_rdata_w) : base_w;
     end
   end
+
+  // A flop bank of RDEPTH words uses the low index bits only (the upper ones are zero).
+  wire unused_idx_w;
+  assign unused_idx_w = &{1'b0, w_idx_q, i_idx_q};
 
 endmodule
