@@ -35,6 +35,15 @@ class vg_clk_rst_gen;
     vif.rst_n = 1'b1;
   endtask
 
+  // Asserts the reset at a point inside a cycle of a reference clock (any domain's): frac (0 to
+  // 1, exclusive) of that clock's period after its next rising edge, so the assertion falls
+  // between the clock edges, at a sub-cycle point the caller draws.
+  task assert_reset_in_cycle(virtual vg_clk_if ref_clk, real frac);
+    @(posedge ref_clk.clk);
+    #(frac * ref_clk.period_ps * (1.0 - ref_clk.ppm * 1.0e-6));
+    vif.rst_n = 1'b0;
+  endtask
+
   // Asynchronous pulse: assert now, hold for cycles edges, release.
   task pulse_reset(int cycles = 8);
     assert_reset();

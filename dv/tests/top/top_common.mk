@@ -14,7 +14,8 @@ VG_TOP_TB_FILES = -f rtl/vg_tsn_mac.f -f rtl/common/tech/sim/sim_models.f \
   dv/sva/vg_tsel_exec_sva.sv dv/sva/vg_tsel_grant_sva.sv dv/sva/tsel_bind.sv $(VG_IF_SVA_FILES) \
   dv/sva/vg_stats_sva.sv dv/sva/stats_bind.sv dv/sva/vg_txq_flist_sva.sv dv/sva/txq_bind.sv \
   dv/sva/fec/vg_fec_dec_sva.sv dv/sva/fec/vg_fec_dec_trap_sva.sv dv/sva/fec/fec_bind.sv \
-  dv/sva/pcs/vg_pcs_tx_tsdly_sva.sv dv/sva/pcs/pcs_tx_tsdly_bind.sv
+  dv/sva/pcs/vg_pcs_tx_tsdly_sva.sv dv/sva/pcs/pcs_tx_tsdly_bind.sv \
+  dv/sva/vg_clk_edge_sva.sv dv/sva/clk_edge_bind.sv
 # Unit-to-unit interface checkers and their binds (dv/sva/if/README.rst); every build of
 # vg_tsn_mac from VG_TOP_TB_FILES (top, TX-path and RX-path tests) compiles and binds them.
 VG_IF_SVA_FILES = dv/sva/if/vg_if_txq_ctx_sva.sv dv/sva/if/vg_if_tsel_grant_sva.sv \

@@ -7,4 +7,4 @@ tx_ct_latency_cg_25g_FILES    = $(VG_TXP_TB_FILES)
 tx_ct_latency_cg_25g_ARGS     = $(VG_TXP_TB_ARGS) -GCFG=0
 tx_ct_latency_cg_25g_PLUSARGS = +TEST=tx_ct_latency_cg_25g
 tx_ct_latency_cg_25g_SEEDS    = 1
-tx_ct_latency_cg_25g_COST     = 30
+tx_ct_latency_cg_25g_COST     = 9

@@ -78,6 +78,16 @@ class vg_test_tx_reset_traffic extends vg_txp_base;
       fail($sformatf("%s: 0x%04x = 0x%08x, expected 0x%08x", what, addr, v, exp));
   endtask
 
+  // Hooks of a derived test around the reset of a round (kind and dom as in reset_round):
+  // before_reset runs just before the reset is asserted (a soft reset: before its register
+  // write), after_reset once the configuration has been checked after the release. Here they do
+  // nothing, so the reset follows the round's random wait at once.
+  virtual task before_reset(int kind, int dom);
+  endtask
+
+  virtual task after_reset(int kind, int dom, string tag);
+  endtask
+
   // kind 0 soft, 1 one external domain (dom), 2 all external; full: the reset hits with the
   // buffer full and TREADY low (TX_EN low) instead of with frames on the line.
   task reset_round(int kind, int dom, bit full = 1'b0);
@@ -136,6 +146,7 @@ class vg_test_tx_reset_traffic extends vg_txp_base;
     // TREADY must be low while the datapath reset is asserted (checked from two clk_host
     // edges after the assertion to the release).
     rdy_high = 0;
+    before_reset(kind, dom);
     case (kind)
       0: begin
         // The datapath reset is asserted once the write of SOFT_RST has completed.
@@ -224,6 +235,7 @@ class vg_test_tx_reset_traffic extends vg_txp_base;
       wr(16'h0020, 32'hfff);
     end
     check_buffer_empty({"after ", tag});
+    after_reset(kind, dom, tag);
     begin
       // Every reset of the rounds resets the datapath: the counters read zero, with no clear.
       bit [31:0] st;

@@ -18,6 +18,7 @@ package vg_txpath_tests_pkg;
   `include "vg_test_tx_abort_oversize.svh"
   `include "vg_test_tx_backpressure.svh"
   `include "vg_test_tx_reset_traffic.svh"
+  `include "vg_test_tx_reset_async.svh"
   `include "vg_test_tx_sensor.svh"
   `include "vg_test_tx_map_change.svh"
   `include "vg_test_tx_linerate_sched.svh"
@@ -33,10 +34,15 @@ package vg_txpath_tests_pkg;
     vg_test_tx_map_change     t_mc;
     vg_test_tx_linerate_sched t_ls;
     vg_test_tx_ct_latency_cg  t_cg;
+    vg_test_tx_reset_async    t_ra;
     case (name)
       "tx_ct_latency_cg_25g": begin
         t_cg = new(env, tx_bytes);
         return t_cg;
+      end
+      "tx_reset_async": begin
+        t_ra = new(env, tx_bytes);
+        return t_ra;
       end
       "tx_linerate_25g": begin
         t_lr = new(env, tx_bytes);
