@@ -15,6 +15,7 @@
 `include "vg_fc_test_pmac_ctl.svh"
 `include "vg_fc_test_granted.svh"
 `include "vg_fc_test_tx_space.svh"
+`include "vg_fc_test_stats_rate.svh"
 
 function automatic vg_test_base make_fc_test(string name, vg_env env);
   vg_fc_test_rx_pause    t_rx;
@@ -25,7 +26,12 @@ function automatic vg_test_base make_fc_test(string name, vg_env env);
   vg_fc_test_pmac_ctl    t_pmac;
   vg_fc_test_granted     t_gr;
   vg_fc_test_tx_space    t_sp;
+  vg_fc_test_stats_rate  t_sr;
   case (name)
+    "stats_pfc_rate_25g": begin
+      t_sr = new(env, name);
+      return t_sr;
+    end
     "fc_tx_space_25g": begin
       t_sp = new(env, name);
       return t_sp;
