@@ -14,6 +14,7 @@
 // Mixed test with preemption and flow control: it runs on the flow-control test base and its
 // link partner (dv/tests/fc, dv/tests/rxpath, included before this group).
 `include "vg_pwr_test_mix.svh"
+`include "vg_pwr_test_cg_soft_rst.svh"
 
 function automatic vg_test_base make_pwr_test(string name, vg_env env);
   vg_pwr_test_gate    t_g;
@@ -22,6 +23,10 @@ function automatic vg_test_base make_pwr_test(string name, vg_env env);
   vg_pwr_test_wake    t_w;
   vg_pwr_test_sof_hold t_sh;
   case (name)
+    "pwr_cg_soft_rst_25g", "pwr_cg_soft_rst_10g": begin
+      vg_pwr_test_cg_soft_rst t_cs = new(name, env, name == "pwr_cg_soft_rst_25g");
+      return t_cs;
+    end
     "pwr_wake_margin_25g": begin
       t_w = new(name, env, 1'b1);
       return t_w;
