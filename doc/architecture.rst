@@ -88,7 +88,8 @@ PCS RX counters                             clk_rx_pma -> clk_core              
 APB request / answer                        clk_host <-> clk_core                    vg_cdc_handshake (pwr)
 interrupt                                   clk_core -> clk_host                     vg_cdc_sync2
 signal detect                               asynchronous -> clk_rx_pma vg_cdc_sync2
-resets                                      any -> each domain                       vg_cdc_rst_sync
+resets                                      any -> each domain                       vg_cdc_rst_sync,
+                                                                                         vg_cdc_rst_sync_sa
 ==========================================  =======================================  ========================
 
 Reset scheme
@@ -96,10 +97,13 @@ Reset scheme
 
 Four external active-low asynchronous resets, one per clock. In each domain a
 ``vg_cdc_rst_sync`` makes the register reset (asynchronous assert, synchronous release). The
-datapath reset of each domain comes from a second synchronizer fed by the AND of all four
+datapath reset of each domain comes from a ``vg_cdc_rst_sync_sa`` fed by the AND of all four
 external resets and the inverse of ``MAC_CTRL.SOFT_RST``: any external reset or a soft reset
-resets the whole datapath in every domain together, so both sides of each asynchronous FIFO are
-always reset together. Register windows keep their configuration through a soft reset; datapath
+resets the whole datapath in every domain. The domain's own external reset asserts it at once;
+a reset from another domain and the soft reset are asserted and released on the domain's
+clock, so that no flop changes inside a cycle of its clock because of another domain's reset.
+Both sides of each crossing cell are in reset together for part of every reset (integration
+guide, "Resets"). Register windows keep their configuration through a soft reset; datapath
 counters clear. The speed (``MAC_CTRL.SPEED_25G``) is applied under the soft reset.
 
 Units

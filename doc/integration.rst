@@ -47,6 +47,77 @@ software discards a partly received frame when it sets ``SOFT_RST`` (interface p
 stream"). After reset software sets the speed under
 soft reset, then enables TX and RX (``sw/vg_drv.c``, ``vg_init``).
 
+A domain's own external reset acts on it at once, without its clock. A reset that comes from
+another domain, and ``MAC_CTRL.SOFT_RST``, is asserted and released on the domain's clock
+(``vg_cdc_rst_sync_sa``, common cells page), 2 to 3 of its rising edges after the cause, so the
+flops it clears, and everything they drive (the handshake outputs of the host streams, the
+register bus, register-reset flops and counters), change only just after a rising edge of that
+clock. Every crossing of a reset into a domain:
+
+=================  ==================================  =====================================
+into               reset (made by)                     from, and its treatment
+=================  ==================================  =====================================
+``clk_host``       register reset                      ``rst_host_n`` (own): asserted at
+                   (``vg_cdc_rst_sync u_rst_host``)    once; no reset from another domain
+``clk_host``       datapath reset ``dp_rst_host_n``    ``rst_host_n`` (own): at once;
+                   (``vg_cdc_rst_sync_sa               ``rst_core_n``, ``rst_tx_pma_n``,
+                   u_dp_rst_host``)                    ``rst_rx_pma_n``, ``SOFT_RST``
+                                                       (``clk_core`` register): on
+                                                       ``clk_host`` edges
+``clk_host``       register path (APB slave, host      ``rst_host_n`` (own, through the
+                   sides of the two handshakes;        register reset): at once;
+                   ``vg_cdc_rst_sync_sa                ``rst_core_n``: on ``clk_host`` edges
+                   u_rst_path_host`` in pwr)
+``clk_core``       register reset                      ``rst_core_n`` (own): at once; no
+                   (``vg_cdc_rst_sync u_rst_core``)    reset from another domain
+``clk_core``       datapath reset ``dp_rst_core_n``    ``rst_core_n`` (own): at once;
+                   (``vg_cdc_rst_sync_sa               ``rst_host_n``, ``rst_tx_pma_n``,
+                   u_dp_rst_core``)                    ``rst_rx_pma_n``: on ``clk_core``
+                                                       edges; ``SOFT_RST`` through the same
+                                                       two flops
+``clk_core``       register path (bridge, core sides   ``rst_core_n`` (own, through the
+                   of the two handshakes;              register reset): at once;
+                   ``vg_cdc_rst_sync_sa                ``rst_host_n``: on ``clk_core`` edges
+                   u_rst_path_core`` in pwr)
+``clk_tx_pma``     datapath reset ``dp_rst_tx_pma_n``  ``rst_tx_pma_n`` (own): at once;
+                   (``vg_cdc_rst_sync_sa               ``rst_host_n``, ``rst_core_n``,
+                   u_dp_rst_tx_pma``)                  ``rst_rx_pma_n``, ``SOFT_RST``: on
+                                                       ``clk_tx_pma`` edges
+``clk_rx_pma``     datapath reset ``dp_rst_rx_pma_n``  ``rst_rx_pma_n`` (own): at once;
+                   (``vg_cdc_rst_sync_sa               ``rst_host_n``, ``rst_core_n``,
+                   u_dp_rst_rx_pma``)                  ``rst_tx_pma_n``, ``SOFT_RST``: on
+                                                       ``clk_rx_pma`` edges
+=================  ==================================  =====================================
+
+The PMA domains have no register reset. The gated clocks are cut from the free-running clocks
+on which the reset synchronizers run, so a flop on a gated clock is cleared just after an edge
+of its free-running clock, whether its gate is open or not.
+
+Consequences:
+
+* Host streams: under any reset other than ``rst_host_n``, ``s_axis_tx_tready``,
+  ``m_axis_rx_tvalid`` and ``m_axis_cpl_tvalid`` fall just after a rising edge of
+  ``clk_host``, so the host and the TX queue manager's frame-position flop (reset by the
+  register reset only; TX queue page, "Host side") see the same transfers, and the rest of an
+  interrupted frame is discarded to its TLAST (interface page, "Host TX stream").
+* Register bus: under ``rst_host_n`` alone the bridge and ``rb_req`` are cleared just after a
+  ``clk_core`` edge: a register write is taken whole, or not at all. Under ``rst_core_n`` alone
+  PREADY, PRDATA and PSLVERR change only just after a ``clk_host`` edge.
+* Crossing cells: the two sides of an asynchronous FIFO, pulse or handshake cell are reset on
+  their own clocks, up to 3 edges of each apart. The side reset first shows the other a pointer,
+  toggle or request change. A FIFO output, ``dst_valid`` and ``dst_pulse`` change on the third
+  edge of the partner's clock after it at the earliest, and ``src_ready`` (handshake) and
+  ``src_busy`` (pulse) on the second; the partner's reset is asserted by its third edge after
+  the cause, and only logic in that same reset samples ``src_ready`` and ``src_busy``. No flop
+  that the partner's reset does not clear takes such a change.
+* Minimum assertion: both sides of every crossing cell must be in reset at the same time, so a
+  reset, or ``SOFT_RST``, must stay asserted for at least four cycles of the slowest of the four
+  clocks (24.8 ns with the PMA clocks at the 10G rate). ``SOFT_RST``, set and cleared by two APB
+  writes, is always longer.
+* Clocks: every clock must run while a reset of another domain or ``SOFT_RST`` is asserted,
+  since that assertion is taken on the clock; a domain's own reset acts without it. Release
+  needs the clock in every case.
+
 Constraints (SDC intent)
 ------------------------
 

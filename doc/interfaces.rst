@@ -29,8 +29,12 @@ Resets
 
 The top level makes one datapath reset per domain, ``dp_rst_<domain>_n``, from the AND of all
 four external resets and the inverse of the ``MAC_CTRL.SOFT_RST`` register bit, each through a
-``vg_cdc_rst_sync`` in its domain: any external reset or a soft reset resets the whole datapath
-in every domain, so both sides of each asynchronous FIFO are reset together. Register windows
+``vg_cdc_rst_sync_sa`` in its domain: any external reset or a soft reset resets the whole
+datapath in every domain. The domain's own external reset clears it at once; any other cause is
+asserted and released on the domain's clock, so a datapath signal changes only just after a
+rising edge of its domain's clock under a reset from another domain (integration guide,
+"Resets", which also lists each crossing and how the two sides of a crossing cell meet in
+reset). Register windows
 use the plain synchronized reset of their own domain (``rst_core_n`` synchronized) and keep
 their values through a soft reset. Speed changes take effect through the soft reset.
 

@@ -39,6 +39,64 @@ shifts in at stage 0 and ``rst_out_n`` is the last stage ANDed with ``rst_in_n``
 * Timing constraints: ``rst_in_n`` is asynchronous to ``clk`` (no setup path to time); the
   release path from the last stage into the domain is a normal ``clk`` path.
 
+Reset synchronizer with synchronous assertion ``vg_cdc_rst_sync_sa``
+--------------------------------------------------------------------
+
+For a reset that comes from other domains. Parameters: ``STAGES`` (>= 2, default 2).
+
+==============  ===  =======================================================
+port            dir  meaning
+==============  ===  =======================================================
+clk             in   destination clock
+rst_local_n     in   the domain's own active-low reset (external, or its
+                     register reset): clears the output at once
+rst_in_n        in   active-low reset from any domain (may include the
+                     domain's own reset)
+rst_out_n       out  reset for the domain: follows ``rst_in_n`` after
+                     ``STAGES`` rising edges of ``clk``, both ways; low at
+                     once while ``rst_local_n`` is low
+==============  ===  =======================================================
+
+``vg_cdc_rst_sync_sa`` implementation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A chain of ``STAGES`` flops, all cleared asynchronously by ``rst_local_n``; stage 0 takes
+``rst_in_n`` as data, and ``rst_out_n`` is the last stage ANDed with ``rst_local_n``.
+
+* Assertion by ``rst_in_n``: ``rst_out_n`` falls at the ``STAGES``-th rising edge of ``clk``
+  after ``rst_in_n`` falls, one edge later when it falls close to an edge (stage 0 may then
+  resolve either way). It comes from a register of the domain, so the flops it clears change
+  just after a rising edge, like any other register output; the path from the last stage
+  through the reset tree is a normal ``clk`` path (recovery and removal checks).
+* Assertion by ``rst_local_n``: immediate, through the AND and the asynchronous clear (power-on,
+  and the domain's own reset, whose domain is reset as a whole).
+* Release: as for ``vg_cdc_rst_sync``, ``STAGES`` edges (or one more) after both inputs are
+  high.
+* A pulse on ``rst_in_n`` shorter than a ``clk`` period may be missed; the integration guide
+  ("Resets") gives the minimum assertion of the resets that feed it.
+* Timing constraints: ``rst_in_n`` is asynchronous to ``clk`` (stage 0 is a synchronizer
+  flop); ``rst_local_n`` is asynchronous as for ``vg_cdc_rst_sync``.
+
+Use in the design (integration guide, "Resets", lists every reset crossing):
+
+=========================  ============  ===============================  ====================
+instance                   clock         ``rst_local_n``                  ``rst_in_n``
+=========================  ============  ===============================  ====================
+top ``u_dp_rst_host``      clk_host      ``rst_host_n``                   all four external
+                                                                          resets AND NOT
+                                                                          ``SOFT_RST``
+top ``u_dp_rst_core``      clk_core      ``rst_core_n``                   the same
+top ``u_dp_rst_tx_pma``    clk_tx_pma    ``rst_tx_pma_n``                 the same
+top ``u_dp_rst_rx_pma``    clk_rx_pma    ``rst_rx_pma_n``                 the same
+pwr ``u_rst_path_host``    clk_host      host register reset              ``rst_host_n`` AND
+                                                                          ``rst_core_n``
+pwr ``u_rst_path_core``    clk_core      core register reset              the same
+=========================  ============  ===============================  ====================
+
+The two register resets (``u_rst_host``, ``u_rst_core``) are ``vg_cdc_rst_sync``: each is fed by
+its own domain's external reset only. No unit test of ``vg_cdc_rst_sync_sa`` of its own is in
+``dv/tests/common`` yet; the cell is run only inside the top-level benches.
+
 Level synchronizer ``vg_cdc_sync2``
 -----------------------------------
 
@@ -93,8 +151,11 @@ toggle and that acknowledge.
   in the cycle after ``src_busy`` falls.
 * A ``src_pulse`` while ``src_busy`` is ignored (not delivered, and it does not disturb the
   pulse in flight).
-* Both resets must be asserted together: with only one side in reset, the two toggles can
-  differ afterwards and give one spurious ``dst_pulse``.
+* Both sides must be in reset at the same time for part of every reset: with only one side in
+  reset, the two toggles can differ afterwards and give one spurious ``dst_pulse``. The two
+  resets may fall a few cycles apart (integration guide, "Resets": the side reset first can
+  give one spurious ``dst_pulse`` on the other side's third edge, which the other side's reset
+  then clears).
 
 Request/acknowledge handshake ``vg_cdc_handshake``
 --------------------------------------------------
@@ -175,8 +236,9 @@ rd_level[AW:0]        out  words stored as seen by the read side (never above th
 ====================  ===  =====================================================
 
 Latency: a word written at a ``wr_clk`` edge is visible (``rd_empty`` low) within
-``SYNC_STAGES + 2`` ``rd_clk`` edges. Both resets must be asserted together (the top level does
-this through the reset scheme); the checker flags a push when full and a pop when empty.
+``SYNC_STAGES + 2`` ``rd_clk`` edges. Both sides must be in reset at the same time for part of
+every reset; they may enter it a few cycles apart (integration guide, "Resets"). The checker
+flags a push when full and a pop when empty.
 
 ``vg_async_fifo`` implementation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -45,10 +45,15 @@ Reset of the register path
 --------------------------
 
 The APB slave, both handshakes and the bridge share one reset: the AND of the ``clk_host`` and
-``clk_core`` resets, synchronized into each domain by a ``vg_cdc_rst_sync`` (asynchronous
-assertion, synchronous release). A reset of either domain therefore clears both ends of the
-path together, and no access can wait for an answer that a reset has discarded. An access
-made while either domain is in reset sees PREADY low until both domains run and is then
+``clk_core`` resets, synchronized into each domain by a ``vg_cdc_rst_sync_sa``
+(``u_rst_path_host``, ``u_rst_path_core``). The domain's own register reset asserts its copy at
+once; the other domain's reset is asserted and released on this domain's clock, 2 to 3 edges
+after it falls or rises. A reset of either domain therefore clears both ends of the path, and
+no access can wait for an answer that a reset has discarded. Under ``rst_host_n`` alone the
+bridge, ``rb_req`` and the bus signals change only just after a ``clk_core`` edge, so a register
+write is taken whole or not at all (the window registers keep the ``clk_core`` reset); under
+``rst_core_n`` alone PREADY, PRDATA and PSLVERR change only just after a ``clk_host`` edge. An
+access made while either domain is in reset sees PREADY low until both domains run and is then
 carried out. The global registers and the interrupt logic keep the ``clk_core`` reset.
 
 Length registers

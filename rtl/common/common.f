@@ -1,4 +1,5 @@
 rtl/common/vg_cdc_rst_sync.v
+rtl/common/vg_cdc_rst_sync_sa.v
 rtl/common/vg_cdc_sync2.v
 rtl/common/vg_cdc_pulse.v
 rtl/common/vg_cdc_handshake.v

@@ -13,7 +13,8 @@
 // per 10 to 12 cycles with equal clocks. The destination can hold one word while the next is in
 // flight.
 // Handshakes: src_valid/src_ready and dst_valid/dst_ready are valid/ready pairs; dst_valid stays
-// high with dst_data unchanged until dst_ready. Both resets must be asserted together.
+// high with dst_data unchanged until dst_ready. Both sides must be in reset together for a
+// while.
 module vg_cdc_handshake #(
   parameter W = 32
 ) (

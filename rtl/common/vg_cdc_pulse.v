@@ -7,8 +7,8 @@
 // edge that follows the src_clk edge sampling src_pulse. src_busy falls S src_clk edges after
 // that dst_clk edge. Each crossing may take one edge more when the two clock edges are close.
 // Handshakes: src_pulse must not be high while src_busy (a protocol error); such a pulse is
-// ignored and not delivered. Both resets must be asserted together: a reset of one side alone
-// can make the toggles differ and give one spurious dst_pulse.
+// ignored and not delivered. Both sides must be in reset at the same time for a while: a reset
+// of one side alone can make the toggles differ and give one spurious dst_pulse.
 module vg_cdc_pulse (
   // Source domain
   input  wire src_clk,

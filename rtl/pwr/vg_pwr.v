@@ -7,9 +7,10 @@
 // 2 core cycles to wake a gated window. Quiesce: request to the sequencer 2 to 3 clk_core
 // edges; accept, deny and wake to the host 2 to 3 clk_host edges.
 // Reset: the APB slave, both handshakes and the bridge leave reset only when both clk_host and
-// clk_core are out of reset (rst_path_n, synchronized into each domain), so an access
-// never waits for an answer from a domain that was reset under it; an access made while
-// either domain is in reset is held (PREADY low) and completes after both domains run.
+// clk_core are out of reset (rst_path_n, asserted and released on each domain's clock, at
+// once by the domain's own reset), so an access never waits for an answer from a domain that
+// was reset under it; an access made while either domain is in reset is held (PREADY low)
+// and completes after both domains run.
 module vg_pwr #(
   parameter integer        HOST_DW       = 128,
   parameter integer        NUM_CLASSES   = 8,
@@ -176,20 +177,24 @@ module vg_pwr #(
 
   assign rb_req = rb_req_all & ~(16'd1 << VG_WIN_GLB);
 
-  // Register-path reset: asserted while either external reset is low, released per domain. It
-  // is taken from the external resets, not from the synchronized ones, so that its assertion
-  // is an edge of its own and reaches both synchronizers at once.
+  // Register-path reset: asserted while either external reset is low, released per domain.
+  // The domain's own register reset asserts it at once; the other domain's reset is taken on
+  // this domain's clock, so that rb_req and the bridge change only just after a clk_core edge
+  // under a host reset, and PREADY only just after a clk_host edge under a core reset: a
+  // register write is either taken whole or not at all.
 
-  vg_cdc_rst_sync u_rst_path_host (
-    .clk      (clk_host),
-    .rst_in_n (rst_path_n),
-    .rst_out_n(rst_path_host_n)
+  vg_cdc_rst_sync_sa u_rst_path_host (
+    .clk        (clk_host),
+    .rst_local_n(rst_host_n),
+    .rst_in_n   (rst_path_n),
+    .rst_out_n  (rst_path_host_n)
   );
 
-  vg_cdc_rst_sync u_rst_path_core (
-    .clk      (clk_core),
-    .rst_in_n (rst_path_n),
-    .rst_out_n(rst_path_core_n)
+  vg_cdc_rst_sync_sa u_rst_path_core (
+    .clk        (clk_core),
+    .rst_local_n(rst_core_n),
+    .rst_in_n   (rst_path_n),
+    .rst_out_n  (rst_path_core_n)
   );
 
   vg_pwr_apb_slave u_apb (

@@ -3,8 +3,9 @@
 // rxcls -> host RX; APB4 -> pwr -> core register bus to every unit window; tsu (PTP time to
 // tsel and txfr, timestamps, completion stream, PPS, capture); stats (every event record).
 // Resets: per domain, a register reset (that domain's external reset, synchronized) and a
-// datapath reset (all four external resets and MAC_CTRL.SOFT_RST, synchronized), so both sides
-// of every asynchronous FIFO reset together. Parameters are checked at elaboration.
+// datapath reset (all four external resets and MAC_CTRL.SOFT_RST), asserted at once by the
+// domain's own reset and on the domain's clock by any other (doc/integration.rst, "Resets").
+// Parameters are checked at elaboration.
 // Power: nine gated clocks, each from one vg_clk_gate here with its enable from pwr; the PCS,
 // rate adapter, time-stamp unit and pwr run on the free-running clocks (doc/uarch/pwr.rst).
 module vg_tsn_mac #(
@@ -137,7 +138,13 @@ module vg_tsn_mac #(
   // The register path (APB slave, handshakes, bridge) is reset by either external register reset.
   assign reg_path_rst_n = rst_host_n & rst_core_n;
 
-  // Any external reset or the soft reset resets the datapath of every domain.
+  // Any external reset or the soft reset resets the datapath of every domain. Each domain takes
+  // it through a vg_cdc_rst_sync_sa: its own external reset clears the datapath at once, a
+  // reset from another domain (or the soft reset) is asserted and released on the domain's
+  // clock, so the datapath flops, and the handshake outputs and register-reset flops that they
+  // drive, change only just after a rising edge of that clock. The side of a crossing cell
+  // that is reset first shows its partner a pointer, request or toggle change; it reaches the
+  // partner's logic no earlier than the partner's datapath reset (integration guide, "Resets").
   assign dp_rst_all_n = rst_host_n & rst_core_n & rst_tx_pma_n & rst_rx_pma_n & ~pwr_soft_rst;
 
   vg_cdc_rst_sync u_rst_host (
@@ -150,25 +157,29 @@ module vg_tsn_mac #(
     .rst_in_n (rst_core_n),
     .rst_out_n(reg_rst_core_n)
   );
-  vg_cdc_rst_sync u_dp_rst_host (
-    .clk      (clk_host),
-    .rst_in_n (dp_rst_all_n),
-    .rst_out_n(dp_rst_host_n)
+  vg_cdc_rst_sync_sa u_dp_rst_host (
+    .clk        (clk_host),
+    .rst_local_n(rst_host_n),
+    .rst_in_n   (dp_rst_all_n),
+    .rst_out_n  (dp_rst_host_n)
   );
-  vg_cdc_rst_sync u_dp_rst_core (
-    .clk      (clk_core),
-    .rst_in_n (dp_rst_all_n),
-    .rst_out_n(dp_rst_core_n)
+  vg_cdc_rst_sync_sa u_dp_rst_core (
+    .clk        (clk_core),
+    .rst_local_n(rst_core_n),
+    .rst_in_n   (dp_rst_all_n),
+    .rst_out_n  (dp_rst_core_n)
   );
-  vg_cdc_rst_sync u_dp_rst_tx_pma (
-    .clk      (clk_tx_pma),
-    .rst_in_n (dp_rst_all_n),
-    .rst_out_n(dp_rst_tx_pma_n)
+  vg_cdc_rst_sync_sa u_dp_rst_tx_pma (
+    .clk        (clk_tx_pma),
+    .rst_local_n(rst_tx_pma_n),
+    .rst_in_n   (dp_rst_all_n),
+    .rst_out_n  (dp_rst_tx_pma_n)
   );
-  vg_cdc_rst_sync u_dp_rst_rx_pma (
-    .clk      (clk_rx_pma),
-    .rst_in_n (dp_rst_all_n),
-    .rst_out_n(dp_rst_rx_pma_n)
+  vg_cdc_rst_sync_sa u_dp_rst_rx_pma (
+    .clk        (clk_rx_pma),
+    .rst_local_n(rst_rx_pma_n),
+    .rst_in_n   (dp_rst_all_n),
+    .rst_out_n  (dp_rst_rx_pma_n)
   );
 
   // ---------------------------------------------------------------------------------------
