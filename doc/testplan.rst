@@ -514,6 +514,37 @@ independent start-block probe; RX_EN stays low. Gateway at 25G unless the row sa
        order, every TX counter against the model counted from that zero.
      - ``cg_reset.x_kind_traffic``
      - none
+   * - resets at sub-cycle points
+     - ``tx_reset_async`` (seeds 1, 2)
+     - The rounds and checks of ``tx_reset_traffic`` (soft reset, a host reset, the core, TX
+       PMA and RX PMA resets, a second host reset, a soft reset with the buffer full), each
+       reset asserted while a write of ``TSU_SET_SEC_LO`` is under way: a host reset inside
+       that write's one-cycle request in ``clk_core`` (found by the tsu request probe), every
+       other reset at a random point of a ``clk_host`` cycle (half within 2 % of a rising
+       edge), never on an edge (``vg_clk_rst_gen.assert_reset_in_cycle``). The host's APB
+       master drops a write cut by its own reset. After the reset ``SCRATCH`` and
+       ``TSU_PPS_WIDTH`` keep their values (their reset values after the core reset) and
+       ``TSU_SET_SEC_LO`` holds the old or the new value; the edge checker
+       (``vg_clk_edge_sva``, "Checkers") fails the run if ``s_axis_tx_tready`` or another
+       host-side output changes between ``clk_host`` edges or ``rb_req`` between ``clk_core``
+       edges. On commit ``a1ee19e`` the edge checker fires (``s_axis_tx_tready`` at the soft,
+       core, TX PMA and RX PMA resets, ``rb_req`` at both host resets, ``host_tx_space`` from
+       the bring-up's soft reset on); without it the run passes there.
+     - none
+     - none
+   * - cut-through latency with clock gating
+     - ``tx_ct_latency_cg_25g`` (seed 1)
+     - The measurement of ``tx_ct_latency`` with gating on as ``vg_init`` sets it
+       (``PWR_CG_HOLD`` 0x10, ``PWR_CG_EN`` 0x1FF): 120 single frames of 200 to 1500 octets,
+       each sent once ``PWR_CG_STATUS`` reads every gate stopped; fails above 32 core cycles
+       from the host beat taken to the PMA edge of the frame's /S/ block. TREADY is low while
+       TXQ_HOST is closed (the run mask), so the count of low cycles is printed, not checked.
+       Every frame against the model. On commit ``a1ee19e`` seed 1 fails: 32.139 cycles at
+       worst, 3 of 120 frames above 32.
+     - none
+     - ``METRIC tx_ct_latency_cg_cycles max <value> cycles`` (target at most 32 core cycles,
+       checked per frame); printed only: ``tx_ct_latency_cg_max``, ``_min``, ``_avg``,
+       ``_launch_max``
    * - sensor-port TX
      - ``tx_sensor_10g``
      - Sensor port at 10G, 64-bit host bus, class 0 preemptable, class 1 express: with MERGE_EN
@@ -1635,6 +1666,23 @@ Checkers of these tests:
        window answers. After ``dft_cg_test_en`` falls the gates stop on idle.
      - none
      - none
+   * - gate close time after a soft reset
+     - ``pwr_cg_soft_rst_25g`` (seed 1), ``sensor_pwr_cg_soft_rst_10g`` (sensor port at 10G,
+       seed 1)
+     - ``PWR_CG_EN`` 0x1FF, ``PWR_CG_HOLD`` 16, link up, no traffic, every gate stopped. Four
+       rounds: ``MAC_CTRL.SOFT_RST`` written set, held 300 ns, written clear, then
+       ``PWR_CG_STATUS`` read back to back for 2000 core cycles. Per gate, the time from the
+       clk_host edge that takes the release write's PREADY to the last rising edge of its
+       gated clock (power probe), in core cycles: at most 64 (the requirement) in every round;
+       every gate reads stopped at the end of the round. The first read that showed each gate
+       stopped is printed too (it adds the read's latency). The gating monitor's gap rule is
+       off during the rounds (the soft reset opens the gates). On commit ``a1ee19e`` (seed 1,
+       ``VG_COVERAGE=0``): STATS closes 141.3 to 141.8 core cycles after the release write on
+       the gateway (first read stopped at 160.9) and 77.4 to 77.7 on the sensor port; every
+       other gate within 30.
+     - none
+     - ``pwr_cg_soft_rst_close_<gate>`` (target at most 64 core cycles, checked),
+       ``pwr_cg_soft_rst_read_<gate>`` (printed)
    * - quiesce accept
      - ``pwr_quiesce_25g`` (seeds 1, 2), ``sensor_pwr_quiesce_10g`` (sensor port at 10G,
        seed 1)
@@ -2620,7 +2668,15 @@ test compiles follows from its file list:
   ``vg_if_ra_sva``, ``vg_if_rxm_sva``, ``vg_if_axis_tx_sva``, ``vg_if_axis_rx_sva``,
   ``vg_if_rb_win_sva``, ``vg_if_rb_bridge_sva``; properties in ``dv/sva/if/README.rst``).
   The same builds compile the power checkers of ``dv/sva/pwr_bind.sv`` (``vg_pwr_gate_sva``,
-  ``vg_pwr_q_sva``, ``vg_pwr_xfer_sva``, ``vg_pwr_hs_sva``; "Power").
+  ``vg_pwr_q_sva``, ``vg_pwr_xfer_sva``, ``vg_pwr_hs_sva``; "Power") and the edge checker
+  ``vg_clk_edge_sva`` (``dv/sva/clk_edge_bind.sv``): ``s_axis_tx_tready``,
+  ``host_tx_space``, ``m_axis_rx_tvalid``, ``m_axis_cpl_tvalid``, ``apb_pready``, ``irq``,
+  ``quiesce_accept``, ``quiesce_deny`` and ``wake``, and the RX, completion and APB read data
+  while their valid is high, change only in the time step of a rising edge of ``clk_host``
+  while ``rst_host_n`` is high (a reset of another domain must not reach them between the
+  host's sampling edges); the register bridge's ``rb_req`` only at a rising edge of
+  ``clk_core`` while ``rst_core_n`` is high. Shown to fire on commit ``a1ee19e`` in
+  ``tx_reset_async`` ("TX path").
 * ``dv_agents_selftest``: no design, no checker.
 
 Cover points
@@ -2976,6 +3032,33 @@ record's flags are read (for example ``RX_CRC_ALIGN`` is an FCS error without a 
        the frame counters and within bounds in the octet, size-bin and length-error counters
        (their received length is not predicted). Merge, time-stamp and flow-control counters
        must read 0 (no such traffic).
+   * - ``stats_pfc_rate_25g`` (gateway, 25G; seed 1)
+     - Top level (``dv/tests/fc/vg_fc_test_stats_rate.svh``), every pipe at the page's worst
+       legal event rate ("Worst legal event rate per pipe"): the link partner sends 600
+       back-to-back 64-octet PFC frames with class-enable vector 0xFF at an average IPG of 12
+       octets (the Scapy set's frames, FCS against zlib), ``RXM_CTRL`` FC_EN and PFC_MODE,
+       ``RXC_CTRL`` FWD_MAC_CTRL and MCAST_ALL (each frame forwarded to the host, host RX
+       scoreboard), no software access to an RX counter; at the same time the framer sends
+       back-to-back PFC frames of every class (automatic flow control with every
+       ``RXC_XOFF`` 0 and ``TXFR_FC_REFRESH`` 1 quantum), and in the first burst software
+       reads TX pipe B counters back to back over APB (one read every 25 core cycles, the
+       APB's own rate: 16 host cycles an access; the page's one access every 12 cycles is not
+       reachable through APB). The test checks the partner's average gap (12) and the spacing
+       of the block's PFC frames (at most 10.5 x 1.05 cycles). Burst 1: every counter exact
+       against the model. Burst 2: ``SNAPSHOT`` a third into it, ``SNAP_DONE`` read while the
+       burst runs; the snapshot bank one instant (the counters each record updates once read
+       the same count, octets 64 times it) between the counts before and after the burst;
+       every counter exact. Burst 3: ``CLEAR`` a third into it, ``CLEAR_BUSY`` low while the
+       burst runs; every counter at most the burst's count, the per-frame ones not zero.
+       ``OVERFLOW`` clear and ``STATS_OVF_COUNT`` 0 after each burst; ``a_no_src_overflow``
+       bound. On commit ``a1ee19e`` (seed 1, ``VG_COVERAGE=0``): ``a_no_src_overflow`` fires
+       in the RX direction 2.3 us into the first burst; run on with
+       ``+verilator+error+limit+100000``, 133 events are lost in each burst
+       (``STATS_OVF_COUNT``), 467 of 600 stored class frames counted, and neither the snapshot
+       nor the clear completes during its burst; the TX direction loses none (TX pipe B at
+       0.99 updates per cycle with the APB's read rate). METRIC ``stats_pfc_rate_b<n>_rx_avg_ipg``,
+       ``stats_pfc_rate_b<n>_tx_pfc_spacing`` (checked as above),
+       ``stats_pfc_rate_txb_read_interval`` (printed).
 
 Deliberate test bugs (mutants) of the statistics unit, to show that ``stats_rmw`` can fail.
 ``dv/tests/stats/run_mutants.sh`` (outside CI) applies each one to a copy of ``rtl/stats`` under
