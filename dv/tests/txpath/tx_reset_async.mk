@@ -7,4 +7,4 @@ tx_reset_async_FILES    = $(VG_TXP_TB_FILES)
 tx_reset_async_ARGS     = $(VG_TXP_TB_ARGS) -GCFG=0
 tx_reset_async_PLUSARGS = +TEST=tx_reset_async
 tx_reset_async_SEEDS    = 1 2
-tx_reset_async_COST     = 20
+tx_reset_async_COST     = 30
