@@ -228,6 +228,10 @@ wr_full               out  no space
 wr_level[AW:0]        out  words stored as seen by the write side (never below
                            the true level)
 rd_clk, rd_rst_n      in   read clock and reset
+rd_sync_clk           in   clock of the write-pointer synchronizer: ``rd_clk``,
+                           or the free-running clock that ``rd_clk`` is gated
+                           from (the word then crosses while the read side's
+                           gate is closed)
 rd_en                 in   pop (must not be high while ``rd_empty``)
 rd_data[W-1:0]        out  oldest word, valid while ``!rd_empty``
 rd_empty              out  nothing to read
@@ -249,8 +253,11 @@ Pointers are ``AW + 1`` bits, binary and Gray, each Gray pointer a register of i
 * Write side: the write pointer; the flop array is written at ``wr_ptr[AW-1:0]`` on a push. The
   synchronized read pointer is converted to binary, and ``wr_level`` is registered as (next write
   pointer) minus (synchronized read pointer). ``wr_full`` is ``wr_level[AW]``.
-* Read side: two pointers. The fetch pointer counts words moved from the array into the output
-  register ``rd_data``; the pop pointer counts words popped by ``rd_en``, and it is the pointer
+* Read side: the write-pointer synchronizer runs on ``rd_sync_clk``, everything else on
+  ``rd_clk``; with the two equal (every instance but the TX queue manager's host FIFO, whose
+  synchronizer runs on the free-running ``clk_core``) the read side is one clock. Two
+  pointers. The fetch pointer counts words moved from the array into the output register
+  ``rd_data``; the pop pointer counts words popped by ``rd_en``, and it is the pointer
   sent (in Gray code) to the write side. The word in the output register therefore keeps its
   array slot until it is popped: the capacity is exactly ``2**AW`` words, and both levels count
   the output register. A fetch happens when the fetch pointer differs from the synchronized write

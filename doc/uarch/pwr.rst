@@ -145,7 +145,9 @@ TXMM          TXFR generator request (``txfr_fc_valid``); its merge-event input 
               a verify or respond event (below); its link-event register holding a change of
               the link status (below); while ``txmm_preempt_active``, the hold request
               ``tsel_hold_req || txmm_cfg_hold`` differing from ``txmm_hold_active``; express or
-              preemptable context word valid; register access
+              preemptable context word valid; register access; TXQ_HOST enable (synchronized
+              to ``clk_core`` and stretched, the same term as TXQ_CORE's: a host frame opens
+              TXMM, and through TXMM's enable TSEL and TXFR, while its first beat crosses)
 TXFR          TXMM enable (lockstep mPacket stream); while ``txfr_fc_auto_en``, ``rxc_fc_xoff``
               differing from its value at the last close, or any bit set (refresh); register
               access. The RS fault reaction needs no TXFR edge (TX framer page, "Fault
@@ -312,8 +314,8 @@ Rules where the sections above leave a choice (they bind the RTL and the power t
 * ``pwr_run_<u>`` is the enable register ORed with ``dft_cg_test_en``, a static DFT level;
   ``PWR_CG_STATUS`` [8:0] is the same in ``clk_core``, the two host gates (0, 7) and their idle
   flags seen through a two-flop synchronizer (2 to 3 core cycles late).
-* Follow terms: the wake terms that accompany other gates (the TXQ_HOST, TSEL, TXMM, RXMAC,
-  RXCLS_CORE and the STATS sources' enables in the table above, RXCLS_HOST busy, RXCLS_CORE busy,
+* Follow terms: the wake terms that accompany other gates (the TXQ_HOST enable of TXQ_CORE and
+  TXMM, the TSEL, TXMM, RXMAC, RXCLS_CORE and the STATS sources' enables in the table above, RXCLS_HOST busy, RXCLS_CORE busy,
   the resume and the RX start-of-frame hold) keep a gate open while they are high but do not restart
   its hold: the gate closes when its own busy (``!PWR_CG_EN[u]``, ``!<u>_idle``, the other wake
   terms) has been 0 for ``PWR_CG_HOLD + 1`` cycles and no follow term is high. With every term
@@ -340,6 +342,13 @@ Rules where the sections above leave a choice (they bind the RTL and the power t
   closes only on it. RXCLS_HOST's own idle flag stays low until the read side has seen the FIFOs
   empty and the core egress quiet (rxcls page), so the host gate, once open, cannot close on words
   still crossing.
+* Early TX wake: TXMM follows the same synchronized and stretched TXQ_HOST enable as TXQ_CORE,
+  and TSEL and TXFR follow TXMM's enable, so a host frame that wakes TXQ_HOST opens the
+  selector, the merge and the framer 4 to 5 core cycles after TXQ_HOST's enable rises, before
+  its first line is linked: their own wake terms (a class ready to send, a context word valid)
+  would open them one after the other on the cut-through path, 2 cycles each. As a follow term
+  it does not restart their holds; they close no earlier than 2 to 3 (synchronizer) plus 4
+  (stretch) plus 1 core cycles after TXQ_HOST closes, TSEL and TXFR one cycle after TXMM.
 * Crossing terms (TXQ_HOST enable to TXQ_CORE, RXCLS_CORE busy to RXCLS_HOST) are held for 4
   destination cycles after the synchronized level falls, so that a word written on one side
   just before it goes idle reaches the other side's pointer synchronizer while that side still
@@ -458,6 +467,7 @@ Rules where the sections above leave a choice (they bind the RTL and the power t
   and does not raise ``wake``: the host and the power controller are one SoC, and the controller
   lifts the request before the host sends. The request falling releases the stop, and TVALID
   then opens TXQ_HOST. TXQ_HOST's idle flag must leave out TVALID on the same condition, or a
-  TVALID that was high when the stop took hold keeps TXQ_HOST (and TXQ_CORE, STATS) open.
+  TVALID that was high when the stop took hold keeps TXQ_HOST (and TXQ_CORE, TXMM, TSEL, TXFR,
+  STATS) open.
   ``wake`` falls with the request, with accept.
 

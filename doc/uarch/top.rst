@@ -110,7 +110,8 @@ unit's logic: ``clk_host`` and ``clk_core`` of ``vg_txq`` take ``clk_txq_host`` 
 ``vg_stats`` take ``clk_tsel``, ``clk_txmm``, ``clk_txfr``, ``clk_rxmac`` and ``clk_stats``. A
 unit with an ungated part takes the free-running ``clk_core`` on ``clk_core_aon``;
 ``vg_txq`` takes the free-running ``clk_host`` on ``clk_host_aon`` for the synchronizer of
-``host_tx_space``. The PCS, the
+``host_tx_space``, and the free-running ``clk_core`` on ``clk_core_aon`` for the host FIFO's
+write-pointer synchronizer. The PCS, the
 rate adapter, the time-stamp unit, ``vg_pwr`` and the reset synchronizers run on the
 free-running clocks.
 

@@ -81,6 +81,8 @@ dp_rst_core_n                  in   1             datapath reset, ``clk_core``: 
 rst_core_n                     in   1             register reset: configuration registers
 clk_host_aon                   in   1             free-running host clock: the synchronizer of
                                                   ``txq_tx_space`` ("Host TX space status")
+clk_core_aon                   in   1             free-running core clock: the host FIFO's
+                                                  write-pointer synchronizer ("Clock gating")
 **power**                                         "Clock gating" below
 pwr_run_txq_host               in   1             ``clk_host``: TXQ_HOST has an edge at the end
                                                   of this cycle
@@ -873,7 +875,11 @@ side of the host FIFO and of the tail pulse synchronizer) and TXQ_CORE (``clk_co
 everything else, the register window and the TX space register included). The TX space
 synchronizer is not gated: it runs on the free-running ``clk_host_aon``, so that a status bit
 that falls while TXQ_HOST is closed still reaches the port before the host presents a frame
-that would wake it.
+that would wake it. The host FIFO's write-pointer synchronizer (the read side's two flops per
+pointer bit, ``rd_sync_clk`` of ``vg_async_fifo``) is not gated either: it runs on the
+free-running ``clk_core_aon``, so that the first beat of a frame, taken while TXQ_CORE is still
+opening (its wake term crosses from ``clk_host`` as well), has crossed by TXQ_CORE's first edges
+instead of starting its crossing there; the rest of the read side is on the TXQ_CORE clock.
 
 * ``txq_host_idle`` (registered): no TVALID (or TVALID held under the ingress stop, which
   takes nothing), ``en`` set (out of the datapath reset), the host

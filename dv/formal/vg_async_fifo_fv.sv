@@ -44,18 +44,19 @@ module vg_async_fifo_fv #(
     .AW         (AW),
     .SYNC_STAGES(SYNC_STAGES)
   ) u_dut (
-    .wr_clk  (wr_clk),
-    .wr_rst_n(rst_n),
-    .wr_en   (wr_en),
-    .wr_data (wr_data),
-    .wr_full (wr_full),
-    .wr_level(wr_level),
-    .rd_clk  (rd_clk),
-    .rd_rst_n(rst_n),
-    .rd_en   (rd_en),
-    .rd_data (rd_data),
-    .rd_empty(rd_empty),
-    .rd_level(rd_level)
+    .wr_clk     (wr_clk),
+    .wr_rst_n   (rst_n),
+    .wr_en      (wr_en),
+    .wr_data    (wr_data),
+    .wr_full    (wr_full),
+    .wr_level   (wr_level),
+    .rd_clk     (rd_clk),
+    .rd_sync_clk(rd_clk),
+    .rd_rst_n   (rst_n),
+    .rd_en      (rd_en),
+    .rd_data    (rd_data),
+    .rd_empty   (rd_empty),
+    .rd_level   (rd_level)
   );
 
   function automatic logic [AW:0] bin2gray(input logic [AW:0] b);

@@ -11,7 +11,10 @@
 // Levels: registered; wr_level is never below and rd_level never above the true level;
 // rd_empty == (rd_level == 0) and wr_full == (wr_level == 2**AW).
 // Handshakes: wr_en must not be high while wr_full, rd_en not while rd_empty (protocol errors;
-// the cell ignores such a push or pop). Both resets must be asserted together.
+// the cell ignores such a push or pop). Both sides must be in reset together for a while.
+// Clocks: rd_sync_clk clocks the write-pointer synchronizer; it is rd_clk, or the free-running
+// clock that rd_clk is gated from, so that a word written while the read side's gate is closed
+// has crossed by the read side's first edge.
 module vg_async_fifo #(
   parameter W           = 8,
   parameter AW          = 4,
@@ -24,8 +27,9 @@ module vg_async_fifo #(
   input  wire [W-1:0] wr_data,
   output wire         wr_full,
   output wire [ AW:0] wr_level,
-  // Read domain
+  // Read domain: clock, write-pointer synchronizer clock (rd_clk or its free-running source)
   input  wire         rd_clk,
+  input  wire         rd_sync_clk,
   input  wire         rd_rst_n,
   input  wire         rd_en,
   output wire [W-1:0] rd_data,
@@ -145,7 +149,7 @@ module vg_async_fifo #(
     .RESET_VAL({(AW + 1) {1'b0}}),
     .STAGES   (SYNC_STAGES)
   ) u_sync_wr_ptr (
-    .clk  (rd_clk),
+    .clk  (rd_sync_clk),
     .rst_n(rd_rst_n),
     .d    (wr_ptr_gray_q),
     .q    (rd_wr_ptr_gray_sync)

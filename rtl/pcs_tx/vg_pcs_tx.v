@@ -216,18 +216,19 @@ module vg_pcs_tx #(
     .AW         (AW),
     .SYNC_STAGES(2)
   ) u_fifo (
-    .wr_clk  (clk_core),
-    .wr_rst_n(dp_rst_core_n),
-    .wr_en   (fifo_push),
-    .wr_data (fifo_wr_data),
-    .wr_full (fifo_full),
-    .wr_level(fifo_wr_level),
-    .rd_clk  (clk_tx_pma),
-    .rd_rst_n(dp_rst_tx_pma_n),
-    .rd_en   (fifo_pop),
-    .rd_data (fifo_rd_data),
-    .rd_empty(fifo_empty),
-    .rd_level(fifo_rd_level)
+    .wr_clk     (clk_core),
+    .wr_rst_n   (dp_rst_core_n),
+    .wr_en      (fifo_push),
+    .wr_data    (fifo_wr_data),
+    .wr_full    (fifo_full),
+    .wr_level   (fifo_wr_level),
+    .rd_clk     (clk_tx_pma),
+    .rd_sync_clk(clk_tx_pma),
+    .rd_rst_n   (dp_rst_tx_pma_n),
+    .rd_en      (fifo_pop),
+    .rd_data    (fifo_rd_data),
+    .rd_empty   (fifo_empty),
+    .rd_level   (fifo_rd_level)
   );
 
   // ---------------------------------------------------------------------------------------------

@@ -14,8 +14,9 @@
 // setting and in DRAIN and QUIESCED, where the hold is skipped. The host-domain copies of
 // PWR_CG_HOLD and PWR_CG_EN are quasi-static levels: a write is seen in clk_host 2 to 3 cycles
 // later, and a hold changing while it crosses can only move one close.
-// Handshakes: mm_ev_q holds a verify / respond event, and mm_lk_q a change of the link status,
-// until TXMM runs (gate_run), which takes it.
+// TXMM follows the TXQ_HOST enable, so TSEL, TXMM and TXFR open while a frame's first beat
+// crosses. Handshakes: mm_ev_q holds a verify / respond event, and mm_lk_q a change of the link
+// status, until TXMM runs (gate_run), which takes it.
 module vg_pwr_cgctl #(
   parameter integer NUM_CLASSES = 8,
   parameter integer HAS_25G     = 1   // rate-adapter FIFO of 32 words (1) or 16 (0)
@@ -303,7 +304,11 @@ module vg_pwr_cgctl #(
   assign wake_w[VG_GATE_TXMM]         = txfr_fc_valid || hold_chg_w || txq_exp_valid ||
                                         txq_pre_valid || (|mm_ev_q) || mm_lk_q ||
                                         rb_wake[VG_GATE_TXMM];
-  assign follow_w[VG_GATE_TXMM]       = 1'b0;
+  // The TXQ_HOST enable (synchronized and stretched, as for TXQ_CORE) opens TXMM, and through
+  // its enable TSEL and TXFR, while the host's first beat is still crossing: the selector, the
+  // merge and the framer then run when the first line of a cut-through frame is linked, and
+  // their wake latency is not on the cut-through path.
+  assign follow_w[VG_GATE_TXMM]       = txqh_wake_w;
   // The RS fault reaction runs in the framer's ungated fault stage: no wake term.
   assign wake_w[VG_GATE_TXFR]         = fc_wake_w || rb_wake[VG_GATE_TXFR];
   assign follow_w[VG_GATE_TXFR]       = gate_en[VG_GATE_TXMM];

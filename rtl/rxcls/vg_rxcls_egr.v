@@ -463,18 +463,19 @@ module vg_rxcls_egr #(
     .AW         (BF_AW),
     .SYNC_STAGES(2)
   ) u_beat_fifo (
-    .wr_clk  (clk_core),
-    .wr_rst_n(rst_core_n),
-    .wr_en   (bf_push),
-    .wr_data ({beat_data, beat_keep, beat_last}),
-    .wr_full (bf_full),
-    .wr_level(bf_wlevel),
-    .rd_clk  (clk_host),
-    .rd_rst_n(rst_host_n),
-    .rd_en   (host_xfer),
-    .rd_data (bf_rdata),
-    .rd_empty(bf_empty),
-    .rd_level(bf_rlevel)
+    .wr_clk     (clk_core),
+    .wr_rst_n   (rst_core_n),
+    .wr_en      (bf_push),
+    .wr_data    ({beat_data, beat_keep, beat_last}),
+    .wr_full    (bf_full),
+    .wr_level   (bf_wlevel),
+    .rd_clk     (clk_host),
+    .rd_sync_clk(clk_host),
+    .rd_rst_n   (rst_host_n),
+    .rd_en      (host_xfer),
+    .rd_data    (bf_rdata),
+    .rd_empty   (bf_empty),
+    .rd_level   (bf_rlevel)
   );
 
   vg_async_fifo #(
@@ -482,18 +483,19 @@ module vg_rxcls_egr #(
     .AW         (IF_AW),
     .SYNC_STAGES(2)
   ) u_info_fifo (
-    .wr_clk  (clk_core),
-    .wr_rst_n(rst_core_n),
-    .wr_en   (if_push),
-    .wr_data ({lf_cls, lf_line[VG_RXC_HDR_W-1:0]}),
-    .wr_full (if_full),
-    .wr_level(if_wlevel),
-    .rd_clk  (clk_host),
-    .rd_rst_n(rst_host_n),
-    .rd_en   (host_xfer && m_axis_rx_tlast),
-    .rd_data (if_rdata),
-    .rd_empty(if_empty),
-    .rd_level(if_rlevel)
+    .wr_clk     (clk_core),
+    .wr_rst_n   (rst_core_n),
+    .wr_en      (if_push),
+    .wr_data    ({lf_cls, lf_line[VG_RXC_HDR_W-1:0]}),
+    .wr_full    (if_full),
+    .wr_level   (if_wlevel),
+    .rd_clk     (clk_host),
+    .rd_sync_clk(clk_host),
+    .rd_rst_n   (rst_host_n),
+    .rd_en      (host_xfer && m_axis_rx_tlast),
+    .rd_data    (if_rdata),
+    .rd_empty   (if_empty),
+    .rd_level   (if_rlevel)
   );
 
   wire unused_levels;

@@ -119,18 +119,19 @@ module vg_rxra #(
     .AW         (AW),
     .SYNC_STAGES(2)
   ) u_fifo (
-    .wr_clk  (clk_rx_pma),
-    .wr_rst_n(dp_rst_rx_pma_n),
-    .wr_en   (fifo_wr_en),
-    .wr_data (fifo_wr_data),
-    .wr_full (fifo_wr_full),
-    .wr_level(fifo_wr_level),
-    .rd_clk  (clk_core),
-    .rd_rst_n(dp_rst_core_n),
-    .rd_en   (fifo_rd_en),
-    .rd_data (fifo_rd_data),
-    .rd_empty(fifo_rd_empty),
-    .rd_level(fifo_rd_level)
+    .wr_clk     (clk_rx_pma),
+    .wr_rst_n   (dp_rst_rx_pma_n),
+    .wr_en      (fifo_wr_en),
+    .wr_data    (fifo_wr_data),
+    .wr_full    (fifo_wr_full),
+    .wr_level   (fifo_wr_level),
+    .rd_clk     (clk_core),
+    .rd_sync_clk(clk_core),
+    .rd_rst_n   (dp_rst_core_n),
+    .rd_en      (fifo_rd_en),
+    .rd_data    (fifo_rd_data),
+    .rd_empty   (fifo_rd_empty),
+    .rd_level   (fifo_rd_level)
   );
 
   // Start-of-frame wake: the W2 start pulse crosses as a toggle. Legal starts are at least

@@ -700,6 +700,7 @@ module vg_tsn_mac #(
     .dp_rst_core_n      (dp_rst_core_n),
     .rst_core_n         (reg_rst_core_n),
     .clk_host_aon       (clk_host),
+    .clk_core_aon       (clk_core),
     .pwr_run_txq_host   (pwr_run_txq_host),
     .pwr_run_txq_core   (pwr_run_txq_core),
     .pwr_q_stop_ingress (pwr_q_stop_ingress),

@@ -455,18 +455,19 @@ module vg_tsu_txts (
     .W (96),
     .AW(VG_TSU_CPL_AW)
   ) u_cpl_fifo (
-    .wr_clk  (clk),
-    .wr_rst_n(rst_n),
-    .wr_en   (wr_go),
-    .wr_data (wdata_w),
-    .wr_full (fifo_full),
-    .wr_level(wr_level),
-    .rd_clk  (clk_host),
-    .rd_rst_n(rst_host_n),
-    .rd_en   (m_axis_cpl_tready && !rd_empty),
-    .rd_data (m_axis_cpl_tdata),
-    .rd_empty(rd_empty),
-    .rd_level(rd_level)
+    .wr_clk     (clk),
+    .wr_rst_n   (rst_n),
+    .wr_en      (wr_go),
+    .wr_data    (wdata_w),
+    .wr_full    (fifo_full),
+    .wr_level   (wr_level),
+    .rd_clk     (clk_host),
+    .rd_sync_clk(clk_host),
+    .rd_rst_n   (rst_host_n),
+    .rd_en      (m_axis_cpl_tready && !rd_empty),
+    .rd_data    (m_axis_cpl_tdata),
+    .rd_empty   (rd_empty),
+    .rd_level   (rd_level)
   );
 
   wire unused_lvl = &{1'b0, wr_level, rd_level};

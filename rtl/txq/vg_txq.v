@@ -30,7 +30,9 @@ module vg_txq #(
   input  wire                      dp_rst_core_n,
   input  wire                      rst_core_n,
   // Free-running host clock (the TX space status synchronizer runs while TXQ_HOST is closed)
+  // and core clock (the host FIFO's write-pointer synchronizer runs while TXQ_CORE is closed)
   input  wire                      clk_host_aon,
+  input  wire                      clk_core_aon,
   // Power: run levels (clk_host, clk_core), ingress stop (clk_host), idle flags, status
   input  wire                      pwr_run_txq_host,
   input  wire                      pwr_run_txq_core,
@@ -249,6 +251,7 @@ module vg_txq #(
     .clk_core           (clk_core),
     .dp_rst_core_n      (dp_rst_core_n),
     .clk_host_aon       (clk_host_aon),
+    .clk_core_aon       (clk_core_aon),
     .pwr_run_txq_host   (pwr_run_txq_host),
     .pwr_q_stop_ingress (pwr_q_stop_ingress),
     .txq_ingress_stopped(txq_ingress_stopped),

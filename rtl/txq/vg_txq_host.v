@@ -9,7 +9,9 @@
 // txq_ingress_stopped is 1. txq_host_idle: no TVALID, out of reset, the host FIFO empty as
 // seen by its write side (the core side has taken every beat) and no tail pulse in flight.
 // Latency: a beat accepted at an edge is in the host FIFO at that edge and visible to the core
-// side (hf_empty low) 3 core edges later (4 when the edges are close); idle is registered;
+// side (hf_empty low) 3 core edges later (4 when the edges are close; the pointer crosses on
+// the free-running clk_core_aon, so a beat taken while TXQ_CORE opens is seen at its first
+// edges); idle is registered;
 // txq_tx_space follows the core-side status after 2 edges of clk_aon (3 when close).
 // Handshakes: AXI4-Stream valid/ready; the FIFO is written only while not full and read with
 // hf_rd_en only while hf_empty is low; the tail event is sent only while the pulse
@@ -38,8 +40,10 @@ module vg_txq_host #(
   input  wire [          2:0] s_axis_tx_tdest,
   input  wire [         10:0] s_axis_tx_tuser,
   // Core side of the crossings (TXQ_CORE gated clock, datapath reset): host FIFO read side,
-  // discarded frame tail (one-cycle event)
+  // discarded frame tail (one-cycle event); the free-running core clock for the host FIFO's
+  // write-pointer synchronizer
   input  wire                 clk_core,
+  input  wire                 clk_core_aon,
   input  wire                 dp_rst_core_n,
   input  wire                 hf_rd_en,
   output wire [     HF_W-1:0] hf_rdata,
@@ -194,18 +198,19 @@ module vg_txq_host #(
     .AW         (HF_AW),
     .SYNC_STAGES(2)
   ) u_host_fifo (
-    .wr_clk  (clk),
-    .wr_rst_n(dp_rst_n),
-    .wr_en   (hf_wr_en),
-    .wr_data (hf_wdata),
-    .wr_full (hf_full),
-    .wr_level(hf_wr_level),
-    .rd_clk  (clk_core),
-    .rd_rst_n(dp_rst_core_n),
-    .rd_en   (hf_rd_en),
-    .rd_data (hf_rdata),
-    .rd_empty(hf_empty),
-    .rd_level(hf_rd_level_unused)
+    .wr_clk     (clk),
+    .wr_rst_n   (dp_rst_n),
+    .wr_en      (hf_wr_en),
+    .wr_data    (hf_wdata),
+    .wr_full    (hf_full),
+    .wr_level   (hf_wr_level),
+    .rd_clk     (clk_core),
+    .rd_sync_clk(clk_core_aon),
+    .rd_rst_n   (dp_rst_core_n),
+    .rd_en      (hf_rd_en),
+    .rd_data    (hf_rdata),
+    .rd_empty   (hf_empty),
+    .rd_level   (hf_rd_level_unused)
   );
 
   // A discarded frame tail is counted in clk_core (one per reset at most, so the pulse

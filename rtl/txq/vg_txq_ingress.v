@@ -29,8 +29,10 @@ module vg_txq_ingress #(
   input  wire                 dp_rst_host_n,
   input  wire                 clk_core,
   input  wire                 dp_rst_core_n,
-  // Free-running host clock (TX space status synchronizer)
+  // Free-running host clock (TX space status synchronizer) and core clock (host FIFO's
+  // write-pointer synchronizer)
   input  wire                 clk_host_aon,
+  input  wire                 clk_core_aon,
   // Power (clk_host): run level, quiesce ingress stop, status, idle flag (registered)
   input  wire                 pwr_run_txq_host,
   input  wire                 pwr_q_stop_ingress,
@@ -129,6 +131,7 @@ module vg_txq_ingress #(
     .s_axis_tx_tdest    (s_axis_tx_tdest),
     .s_axis_tx_tuser    (s_axis_tx_tuser),
     .clk_core           (clk_core),
+    .clk_core_aon       (clk_core_aon),
     .dp_rst_core_n      (dp_rst_core_n),
     .hf_rd_en           (hf_rd_en),
     .hf_rdata           (hf_rdata),

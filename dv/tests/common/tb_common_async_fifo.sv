@@ -134,18 +134,19 @@ module tb_common_async_fifo_h #(
     .AW         (AW),
     .SYNC_STAGES(SYNC_STAGES)
   ) u_dut (
-    .wr_clk  (wr_clk),
-    .wr_rst_n(wr_rst_n),
-    .wr_en   (wr_en),
-    .wr_data (wr_data),
-    .wr_full (wr_full),
-    .wr_level(wr_level),
-    .rd_clk  (rd_clk),
-    .rd_rst_n(rd_rst_n),
-    .rd_en   (rd_en),
-    .rd_data (rd_data),
-    .rd_empty(rd_empty),
-    .rd_level(rd_level)
+    .wr_clk     (wr_clk),
+    .wr_rst_n   (wr_rst_n),
+    .wr_en      (wr_en),
+    .wr_data    (wr_data),
+    .wr_full    (wr_full),
+    .wr_level   (wr_level),
+    .rd_clk     (rd_clk),
+    .rd_sync_clk(rd_clk),
+    .rd_rst_n   (rd_rst_n),
+    .rd_en      (rd_en),
+    .rd_data    (rd_data),
+    .rd_empty   (rd_empty),
+    .rd_level   (rd_level)
   );
 
   // ---------------------------------------------------------------- clocks
