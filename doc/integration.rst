@@ -109,7 +109,8 @@ Consequences:
   edge of the partner's clock after it at the earliest, and ``src_ready`` (handshake) and
   ``src_busy`` (pulse) on the second; the partner's reset is asserted by its third edge after
   the cause, and only logic in that same reset samples ``src_ready`` and ``src_busy``. No flop
-  that the partner's reset does not clear takes such a change.
+  that the partner's reset does not clear takes such a change. (This follows from the cells'
+  latencies; no test aims at it.)
 * Minimum assertion: both sides of every crossing cell must be in reset at the same time, so a
   reset, or ``SOFT_RST``, must stay asserted for at least four cycles of the slowest of the four
   clocks (24.8 ns with the PMA clocks at the 10G rate). ``SOFT_RST``, set and cleared by two APB
@@ -117,6 +118,11 @@ Consequences:
 * Clocks: every clock must run while a reset of another domain or ``SOFT_RST`` is asserted,
   since that assertion is taken on the clock; a domain's own reset acts without it. Release
   needs the clock in every case.
+
+The first two points are checked in every top-level bench by the bound edge checker
+(``dv/sva/vg_clk_edge_sva.sv``, ``dv/sva/clk_edge_bind.sv``); ``make test-tx_reset_async``
+asserts each reset at random points inside a clock cycle under host traffic and a register
+write.
 
 Constraints (SDC intent)
 ------------------------
