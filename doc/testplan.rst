@@ -70,9 +70,12 @@ The targets are those of the gateway configuration at 25G.
        (``pcs_linerate_25g``).
    * - Cut-through express latency at most 32 core cycles from the first AXI4-Stream beat to
        the first 66-bit block.
-     - ``make test-tx_ct_latency``
-     - ``tx_ct_latency_cycles`` (``max``, target at most 32 cycles)
-     - Checked for every frame (``tx_ct_latency``).
+     - ``make test-tx_ct_latency``, ``make test-tx_ct_latency_cg_25g``
+     - ``tx_ct_latency_cycles``, ``tx_ct_latency_cg_cycles`` (``max``, target at most 32
+       cycles)
+     - Checked for every frame, with gating off (``tx_ct_latency``) and with gating on as
+       ``vg_init`` sets it, each frame into an idle port with every gate closed
+       (``tx_ct_latency_cg_25g``).
    * - An express frame queued while a 1518-octet preemptable frame is on the line starts
        within 40 core cycles.
      - ``make test-preempt_latency_25g``
@@ -90,8 +93,10 @@ The targets are those of the gateway configuration at 25G.
        page gives a design error bound above one core cycle at 10G.
    * - On idle, all units except the PCS and the timer clock-gated within 64 cycles; a
        quiesce request accepted within one maximum frame time plus 100 cycles.
-     - ``make test-pwr_gate_idle_25g``, ``make test-pwr_quiesce_25g``
-     - ``cg_off_cycles_max`` (target at most 64 core cycles), ``quiesce_accept_cycles_max``
+     - ``make test-pwr_gate_idle_25g``, ``make test-pwr_quiesce_25g``, ``make
+       test-pwr_cg_soft_rst_25g``, ``make test-sensor_pwr_cg_soft_rst_10g``
+     - ``cg_off_cycles_max``, ``pwr_cg_soft_rst_close_<gate>`` (after a soft reset) (target
+       at most 64 core cycles), ``quiesce_accept_cycles_max``
        (target one maximum frame time plus 100 core cycles)
      - Met on idle in ``pwr_gate_idle_25g`` (30, 29 on commit ``233d2b9``; "Power", runs)
        and ``sensor_pwr_gate_idle_10g`` (29, not rerun there); accept 194 / 233 of 293 cycles
