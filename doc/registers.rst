@@ -619,12 +619,11 @@ offset         name             acc   lock   reset  fields
                                                     0
 0x008          STATS_STATUS     RO           0x10   [0] SNAP_DONE (the last snapshot is complete;
                                                     clears at the next SNAPSHOT), [1] SNAP_BUSY,
-                                                    [2] CLEAR_BUSY (a clear or the init sweep
-                                                    runs), [3] OVERFLOW (sticky, W1C: an event
-                                                    was lost), [4] INIT_DONE (0 from a datapath
-                                                    reset until the init sweep has cleared every
-                                                    counter, 64 core cycles without traffic,
-                                                    128 on the gateway (its PSF pipes);
+                                                    [2] CLEAR_BUSY (a clear runs, or INIT_DONE
+                                                    is 0), [3] OVERFLOW (sticky, W1C: an event
+                                                    was lost), [4] INIT_DONE (0 while the
+                                                    datapath is held in reset and in the first
+                                                    core cycle after its release, then 1;
                                                     the reset column is the value after it)
 0x00C          STATS_OVF_COUNT  RC           0      [31:0] events lost
 0x010          STATS_WR_HI      RW           0      [31:0] high word written with the next counter
@@ -637,10 +636,11 @@ offset         name             acc   lock   reset  fields
 0x900 + 8n     RXB counter n    RW           \-     n = 0..6, 16..47 (classes present)
 =============  ===============  ====  =====  =====  ===============================================
 
-The counter RAMs have no reset; the unit clears every counter and snapshot word itself after
-every datapath reset (statistics unit page, "Initialization after reset"). Events are counted
-from the first cycle after the reset; counter reads and writes during the init sweep are
-answered as at any time and exact; ``STATS_CMD`` writes are ignored until ``INIT_DONE`` reads 1. A snapshot is read with ``SNAP_SEL`` set once ``SNAP_DONE`` is set;
+The counter RAMs have no reset; after every datapath reset each counter and snapshot word reads
+zero until its first operation, which starts from zero (statistics unit page, "Initialization
+after reset"). Events are counted from the first cycle after the reset; counter reads and
+writes right after it are answered as at any time and exact; ``STATS_CMD`` writes are ignored
+until ``INIT_DONE`` reads 1. A snapshot is read with ``SNAP_SEL`` set once ``SNAP_DONE`` is set;
 every snapshot counter is the count of exactly the events whose record reached the unit in the
 cycle of the SNAPSHOT write or earlier.
 

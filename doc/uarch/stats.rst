@@ -140,11 +140,11 @@ Initialization after reset
 --------------------------
 
 The counter RAMs (live and snapshot banks) hold unknown values after power-up. The unit
-initializes them itself after every datapath reset: any external reset (the register reset
+treats them as zero itself after every datapath reset: any external reset (the register reset
 ``rst_core_n`` asserts the datapath reset too) and ``MAC_CTRL.SOFT_RST``. So a datapath reset
 clears every counter and every snapshot word, and software does not clear them.
 
-* Init bit: each counter has one (flops beside the epoch bits: 32 per pipe A, 64 per pipe B),
+* Init bit: each counter has one (flops beside the epoch bits, one per counter of the pipe),
   cleared by the datapath reset and set by the first operation on the counter, at its issue.
   An operation that issues on a counter whose init bit is clear takes zero as the counter's
   value, in place of the RAM word (forwarding cannot hold that counter: no operation on it has
@@ -152,37 +152,21 @@ clears every counter and every snapshot word, and software does not clear them.
   its addend; a read: zero; a write: its value; a clear: zero) and the snapshot word zero. A
   snapshot read of such a counter returns zero and sets nothing. Every later operation on the
   counter sees its RAM words as before.
-* Init sweep: in the first cycle after the reset the sweep engine of each of the four pipes
-  starts at counter 0, as the clear sweep does, and walks to counter ``SLOTS``-1. A counter
-  whose init bit is still clear gets a clear operation (zero into both words), in a cycle no
-  software or event operation wants (sweep steps have the lowest priority, as every sweep); a
-  counter whose bit is already set is passed in one cycle without an operation. When the last
-  of the four sweeps has passed its last counter, ``STATS_STATUS.INIT_DONE`` reads 1; it reads
-  0 from the reset until then. ``CLEAR_BUSY`` reads 1 while the init sweep runs.
-* Events during the sweep are not held back: each update issues as at any other time and
-  counts on the zero its counter's first operation takes, so an event from the first cycle
-  after the reset on is counted exactly once and none is lost. The decoders, the emitters and
-  the FIFOs work as in every other cycle, so the rates and sizes of "Event rates and FIFO
-  sizes" and its bound checker hold unchanged during the sweep: the sweep only takes cycles
-  that no update wants. (Holding the events in the source FIFOs until the sweep ends would put
-  up to seven frame events of one source, in the 65 cycles of the sweep, in front of pipes that
-  run at up to 10 updates in 10.5 cycles; the FIFOs would then stay near full for hundreds of
-  cycles. Counting at once on the init bit needs no such margin.)
-* Software during the sweep: counter reads and writes are served as at any other time
-  (answered five cycles after the request, PSLVERR only as in the register map) and exact: a
-  counter that no operation has reached yet reads as zero, one that has had events since the
-  reset as their count. ``STATS_CMD`` writes are ignored while the init sweep runs (as during
-  any clear sweep): a snapshot or a clear is commanded once ``INIT_DONE`` reads 1.
-* Duration: with no event and no software access the sweep takes 64 cycles (the 64 counters
-  of pipe B) after the reset. Each cycle in which an update or a software operation takes the
-  issue slot while the sweep waits at an uninitialized counter adds one cycle; a counter an
-  update has already reached needs no slot. At the worst rate of this page (10 updates in 10.5
-  cycles in a pipe: one free cycle in 21) the sweep ends within 64 x 21 = 1,344 cycles
-  (5.3 us) of the reset. A PSF pipe has 128 counters on the gateway (64 on the sensor port)
-  and at most 4 updates in 10.5 cycles plus the burst of two records (section "Per stream
-  filter counters"), so at least one cycle in two is free and its sweep ends within
-  128 x 2 + 8 = 264 cycles, inside the same bound. These are design values from the rules
-  above; no make target measures them.
+* No sweep: the init bits are the whole initialization. A counter that no operation has
+  reached reads as zero (live and snapshot), and its first operation starts from zero, so
+  nothing has to be written after the reset. ``STATS_STATUS.INIT_DONE`` reads 0 while the
+  datapath is held in reset and in the first cycle after the release (``init_busy`` of each
+  pipe, one flop set by the reset), and 1 from then on; ``CLEAR_BUSY`` reads 1 in the same
+  cycles, so no snapshot or clear command starts in them.
+* Events after the reset are not held back: each update issues as at any other time and counts
+  on the zero its counter's first operation takes, so an event from the first cycle after the
+  reset on is counted exactly once and none is lost. Counter reads and writes right after the
+  reset are served as at any other time (answered five cycles after the request, PSLVERR only
+  as in the register map) and exact: a counter that no operation has reached yet reads as
+  zero, one that has had events since the reset as their count.
+* So the unit is quiet after a datapath reset as soon as its sources are: it takes no cycle for
+  the initialization, and its idle flag rises ``VG_SST_IDLE_CYCLES`` cycles after the last
+  record or access (section "Clock gating").
 * Timing: the init bit is read at issue and registered with the operation, so in the add
   stage the RAM word reaches the adder through one AND-OR level whose selects (init bit,
   forwarding compares) are registers. The worst path that ends in the statistics unit in
@@ -404,9 +388,9 @@ any other source's. These are design values from the rules above; no make target
 
 Snapshot, clear and init: as for the other pipes. The PSF source FIFO tags records with the
 same arrival epoch, the PSF decoder and each PSF pipe move epochs by the rule of "Snapshot",
-and ``SNAP_DONE`` waits for the PSF sweeps too; ``STATS_CMD.CLEAR`` and the init sweep after a
-datapath reset clear the PSF counters (128 per pipe; the init sweep of a PSF pipe takes 128
-cycles without traffic, so ``INIT_DONE`` comes 128 cycles after the reset instead of 64).
+and ``SNAP_DONE`` waits for the PSF sweeps too; ``STATS_CMD.CLEAR`` clears the PSF counters
+(128 per pipe), and after a datapath reset they read zero by their init bits as every other
+counter.
 ``stats_idle`` includes the PSF part (FIFO, masks, pipes). The register window 0xD000 is a
 second window of ``vg_stats_regs``, with its own request and answer (``rb_req_stats_psf``,
 ``stats_psf_rb_*``) and the controls of window 0xB000 (``STATS_CTRL``, ``STATS_WR_HI``).
@@ -461,9 +445,9 @@ See ``doc/registers.rst``, "stats window": ``STATS_CTRL`` (COR, SNAP_SEL), ``STA
 (SNAPSHOT, CLEAR; self-clearing), ``STATS_STATUS`` (SNAP_DONE, SNAP_BUSY, CLEAR_BUSY, OVERFLOW,
 INIT_DONE), ``STATS_OVF_COUNT``, ``STATS_WR_HI`` and the counters. The register reset clears
 the control registers; the datapath reset clears the FIFOs, the pipelines, the epoch bits and
-the init bits, and the init sweep then clears the counters (section "Initialization after
-reset"; the RAMs themselves have no reset). The driver (``sw/vg_drv.c``) waits in its init for
-``INIT_DONE``.
+the init bits, by which every counter reads zero until its first operation (section
+"Initialization after reset"; the RAMs themselves have no reset). The driver
+(``sw/vg_drv.c``) waits in its init for ``INIT_DONE``.
 
 Hazards and ordering
 --------------------
@@ -476,7 +460,7 @@ Hazards and ordering
   cycle (above).
 * The init bits change only at issue, like the epoch bits: the first operation on a counter
   after the reset takes zero and every later one sees its result through forwarding or the
-  RAM, in issue order; a sweep step and an update of the same counter in one cycle cannot both
-  issue (one issue slot per cycle), and the step of a counter already reached issues nothing.
+  RAM, in issue order; a clear or copy sweep step and an update of the same counter in one
+  cycle cannot both issue (one issue slot per cycle).
 * A software read that issues in the same cycle as nothing else in the pipe still goes
   through forwarding; its value is the count at its issue cycle.

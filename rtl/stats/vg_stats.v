@@ -4,9 +4,9 @@
 // direction those of rxm (frames), rxm_mm (merge) and rxc (classifier), each in three
 // read-modify-write pipes over 1R1W counter RAMs with a snapshot bank (vg_stats_dir); the
 // STATS window (vg_stats_regs) reads and writes the counters through the pipes, takes the
-// snapshot and clear commands and reports overflow. After every datapath reset each pipe
-// clears its counters itself (init bits and the init sweep, vg_stats_rmw; INIT_DONE in the
-// window). The psfp record is counted per stream filter in the PSF pipes (vg_stats_psf), read
+// snapshot and clear commands and reports overflow. After every datapath reset each counter
+// reads zero until its first operation, which starts from zero (init bits, vg_stats_rmw; no
+// sweep). The psfp record is counted per stream filter in the PSF pipes (vg_stats_psf), read
 // in the second window 0xD000 with the same controls, snapshot and clear.
 // doc/uarch/stats.rst is the specification.
 // Latency: an event is counted about 5 cycles after its record (a tsu record that arrives

@@ -4,9 +4,10 @@
 // request. A counter low-word read or write becomes one operation of the counter pipe that
 // holds the counter (TX or RX, window A or B; vg_stats_dir picks the pipe); the answer comes
 // when that pipe acknowledges (five cycles after the request), the high word of a read is
-// latched for a following read of the high word. A pipe that does not answer within ACK_WAIT cycles (it is in datapath reset)
-// ends the access with an error. Offsets that name no counter answer an error. STATUS.INIT_DONE
-// is the pipes' init sweep done (clr_busy covers it, so no command starts during it).
+// latched for a following read of the high word. A pipe that does not answer within ACK_WAIT
+// cycles (it is in datapath reset) ends the access with an error. Offsets that name no counter
+// answer an error. STATUS.INIT_DONE is 0 while the datapath is in reset and in the cycle after
+// (clr_busy covers it, so no command starts then).
 // The per stream filter window (0xD000, rb_req_psf, psf_rb_*) holds counters only: counter k
 // of filter f at 0x40 f + 8 k, through the PSF pipes, with the controls of this window.
 // Latency: rb_ack 1 cycle after rb_req (control, high words, errors) or 5 cycles (counters).

@@ -9,8 +9,7 @@
 // SLOTS counters; clr_start starts the clear sweep. Init: each counter has an init bit, clear
 // after the datapath reset; an operation on a counter whose bit is clear takes zero as its
 // value, writes the live word with its result and the snapshot word with zero, and sets the bit
-// at issue. The init sweep runs from the reset and clears every counter no operation has
-// reached (init_busy until it has passed the last one).
+// at issue, so no sweep is needed after the reset (init_busy only in the first cycle).
 // RAMs: 128 words (one fakeregfile_128x64 each), or SLOTS words of flops with FLOPS.
 // Latency: sw_ack and sw_rdata three cycles after sw_req; an update is in the RAM two cycles
 // after it issues, and a later operation on the same counter sees it at once.
@@ -67,17 +66,16 @@ module vg_stats_rmw #(
   localparam [7:0] SLOTS_8 = SLOTS[7:0];
 
   // ---------------------------------------------------------------------------------------
-  // Sweep engines (copy for a snapshot, clear for a counter reset, init after the reset)
+  // Sweep engines (copy for a snapshot, clear for a counter reset)
   // ---------------------------------------------------------------------------------------
   reg  [SLOTS-1:0] ep_bits_q;
   reg  [SLOTS-1:0] ini_bits_q;
   reg              epoch_q;
   reg              copy_run_q;
   reg              clr_run_q;
-  reg              init_run_q;
+  reg              init_q;
   reg  [      6:0] swp_idx_q;
   wire             ep_differs_w;
-  wire             ini_miss_w;
   wire             swp_need_w;
   wire             swp_take_w;
   wire             swp_step_w;
@@ -87,32 +85,37 @@ module vg_stats_rmw #(
   assign sw_take_w    = sw_req;
   assign upd_take_w   = upd_valid && !sw_req;
   assign ep_differs_w = ep_bits_q[swp_idx_q[SW-1:0]] != epoch;
-  assign ini_miss_w   = !ini_bits_q[swp_idx_q[SW-1:0]];
-  // A copy step needs a slot only for a counter still on the old epoch, an init step only for
-  // a counter that no operation has reached since the reset.
-  assign swp_need_w   = clr_run_q || (copy_run_q && ep_differs_w) || (init_run_q && ini_miss_w);
+  // A copy step needs a slot only for a counter still on the old epoch.
+  assign swp_need_w   = clr_run_q || (copy_run_q && ep_differs_w);
   assign swp_take_w   = swp_need_w && !sw_take_w && !upd_take_w;
-  assign swp_step_w   = (copy_run_q && !ep_differs_w) || (init_run_q && !ini_miss_w) || swp_take_w;
+  assign swp_step_w   = (copy_run_q && !ep_differs_w) || swp_take_w;
   assign copy_busy    = copy_run_q || (epoch != epoch_q);
-  assign clr_busy     = clr_run_q || init_run_q;
-  assign init_busy    = init_run_q;
+  assign clr_busy     = clr_run_q || init_q;
+  assign init_busy    = init_q;
   assign upd_ready    = !sw_req;
 
-  // The init sweep starts at the reset (counter 0). The window takes no snapshot or clear
-  // command while it runs (clr_busy), so no other sweep starts over it.
+  // init_q: 1 while the datapath reset is asserted and in the first cycle after it (the init
+  // bits do the clearing; no sweep runs).
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_q <= 1'b1;
+    end else begin
+      init_q <= 1'b0;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       epoch_q    <= 1'b0;
       copy_run_q <= 1'b0;
       clr_run_q  <= 1'b0;
-      init_run_q <= 1'b1;
       swp_idx_q  <= 7'd0;
     end else begin
       epoch_q <= epoch;
       if (epoch != epoch_q) begin
         copy_run_q <= 1'b1;
         swp_idx_q  <= 7'd0;
-      end else if (clr_start && !copy_run_q && !clr_run_q && !init_run_q) begin
+      end else if (clr_start && !copy_run_q && !clr_run_q && !init_q) begin
         clr_run_q <= 1'b1;
         swp_idx_q <= 7'd0;
       end else if (swp_step_w) begin
@@ -120,7 +123,6 @@ module vg_stats_rmw #(
         if (swp_idx_q == LAST_SLOT) begin
           copy_run_q <= 1'b0;
           clr_run_q  <= 1'b0;
-          init_run_q <= 1'b0;
         end
       end
     end
@@ -153,7 +155,7 @@ module vg_stats_rmw #(
       iss_kind_w = VG_SOP_ADD;
       iss_idx_w  = upd_idx;
     end else if (swp_take_w) begin
-      iss_kind_w = (clr_run_q || init_run_q) ? VG_SOP_CLEAR : VG_SOP_COPY;
+      iss_kind_w = clr_run_q ? VG_SOP_CLEAR : VG_SOP_COPY;
     end
   end
 
