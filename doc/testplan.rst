@@ -75,7 +75,7 @@ The targets are those of the gateway configuration at 25G.
        cycles)
      - Checked for every frame, with gating off (``tx_ct_latency``) and with gating on as
        ``vg_init`` sets it, each frame into an idle port with every gate closed
-       (``tx_ct_latency_cg_25g``).
+       (``tx_ct_latency_cg_25g``: 29.142 at worst on commit ``bc1c6c9``, seed 1; "TX path").
    * - An express frame queued while a 1518-octet preemptable frame is on the line starts
        within 40 core cycles.
      - ``make test-preempt_latency_25g``
@@ -103,7 +103,10 @@ The targets are those of the gateway configuration at 25G.
        at 25G (``pwr_quiesce_25g``), 514 of 581 at 10G (``sensor_pwr_quiesce_10g``) on commit
        ``233d2b9``; the quiesce tests' idle gaps are judged and pass since the gating monitor
        counts the request falling and received frames in the RX path (known-issue marks
-       removed).
+       removed). After a soft reset of an idle port every gate closes within 32.8 core cycles
+       of the release write on the gateway and 32.7 on the sensor port
+       (``pwr_cg_soft_rst_25g``, ``sensor_pwr_cg_soft_rst_10g`` on commit ``bc1c6c9``, seed 1;
+       "Power").
 
 Common cells
 ------------
@@ -534,7 +537,8 @@ independent start-block probe; RX_EN stays low. Gateway at 25G unless the row sa
        host-side output changes between ``clk_host`` edges or ``rb_req`` between ``clk_core``
        edges. On commit ``a1ee19e`` the edge checker fires (``s_axis_tx_tready`` at the soft,
        core, TX PMA and RX PMA resets, ``rb_req`` at both host resets, ``host_tx_space`` from
-       the bring-up's soft reset on); without it the run passes there.
+       the bring-up's soft reset on); without it the run passes there. On commit ``bc1c6c9``
+       (``run_all.sh`` as ``make test`` runs it, with coverage): seeds 1 and 2 pass.
      - none
      - none
    * - cut-through latency with clock gating
@@ -545,7 +549,9 @@ independent start-block probe; RX_EN stays low. Gateway at 25G unless the row sa
        from the host beat taken to the PMA edge of the frame's /S/ block. TREADY is low while
        TXQ_HOST is closed (the run mask), so the count of low cycles is printed, not checked.
        Every frame against the model. On commit ``a1ee19e`` seed 1 fails: 32.139 cycles at
-       worst, 3 of 120 frames above 32.
+       worst, 3 of 120 frames above 32 (seeds 2 and 3, run apart: 32.143 and 32.508). On
+       commit ``bc1c6c9`` (``run_all.sh`` as ``make test`` runs it, with coverage): passes,
+       29.142 at worst.
      - none
      - ``METRIC tx_ct_latency_cg_cycles max <value> cycles`` (target at most 32 core cycles,
        checked per frame); printed only: ``tx_ct_latency_cg_max``, ``_min``, ``_avg``,
@@ -1684,7 +1690,9 @@ Checkers of these tests:
        off during the rounds (the soft reset opens the gates). On commit ``a1ee19e`` (seed 1,
        ``VG_COVERAGE=0``): STATS closes 141.3 to 141.8 core cycles after the release write on
        the gateway (first read stopped at 160.9) and 77.4 to 77.7 on the sensor port; every
-       other gate within 30.
+       other gate within 30. On commit ``bc1c6c9`` (``run_all.sh`` as ``make test`` runs it,
+       with coverage): both pass; the latest gate (STATS) closes 32.8 core cycles after the
+       release write on the gateway, 32.7 on the sensor port.
      - none
      - ``pwr_cg_soft_rst_close_<gate>`` (target at most 64 core cycles, checked),
        ``pwr_cg_soft_rst_read_<gate>`` (printed)
@@ -3061,7 +3069,10 @@ record's flags are read (for example ``RX_CRC_ALIGN`` is an FCS error without a 
        ``+verilator+error+limit+100000``, 133 events are lost in each burst
        (``STATS_OVF_COUNT``), 467 of 600 stored class frames counted, and neither the snapshot
        nor the clear completes during its burst; the TX direction loses none (TX pipe B at
-       0.99 updates per cycle with the APB's read rate). METRIC ``stats_pfc_rate_b<n>_rx_avg_ipg``,
+       0.99 updates per cycle with the APB's read rate). On commit ``bc1c6c9``
+       (``run_all.sh`` as ``make test`` runs it, with coverage): passes; snapshot done 161 and
+       clear done 166 core cycles after their command, during the burst; the block's PFC
+       frames 10.50 cycles apart. METRIC ``stats_pfc_rate_b<n>_rx_avg_ipg``,
        ``stats_pfc_rate_b<n>_tx_pfc_spacing`` (checked as above),
        ``stats_pfc_rate_txb_read_interval`` (printed).
 

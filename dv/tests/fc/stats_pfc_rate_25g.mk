@@ -7,4 +7,4 @@ stats_pfc_rate_25g_FILES    = $(FC_TB_FILES)
 stats_pfc_rate_25g_ARGS     = $(FC_TB_ARGS) -GCFG=0
 stats_pfc_rate_25g_PLUSARGS = +TEST=stats_pfc_rate_25g
 stats_pfc_rate_25g_SEEDS    = 1
-stats_pfc_rate_25g_COST     = 12
+stats_pfc_rate_25g_COST     = 14
