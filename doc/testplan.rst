@@ -1328,6 +1328,18 @@ timestamps:
        with ``NEG`` set.
      - none
      - ``ptp_clock_cycles_compared`` (no target)
+   * - PTP clock steps
+     - ``ptp_step_25g`` (gateway), ``sensor_ptp_step_10g`` (sensor port); seed 1
+     - Steps against the PTP clock model (the time bus compared on every cycle), for the
+       increments 2.56, 0.0625 and 255.99 ns: both signs, offset nanoseconds 0, 1,
+       147,483,648, 500,000,000 and 999,999,999, offset seconds 0, 1 and 2^48 - 1, the clock
+       just after the start, in the middle and just before the end of a second when the step
+       takes effect (the test fails unless both ends were reached for both signs); seconds at
+       both ends of the 48-bit range; sets to 0 and 999,999,999 ns; two negative steps with a
+       borrow larger than the increment (from 401.000000004 s by -2.5 s, from 404.074 s by
+       -0.466075062 s); 40 random steps from random times.
+     - none
+     - ``ptp_steps_checked`` (no target)
    * - two-step completions and overflow
      - ``ptp_cpl_25g`` (gateway, seeds 1, 2), ``sensor_ptp_cpl_10g`` (sensor port, seed 1)
      - Phase 1: frames loaded with ``TX_EN`` low, then sent at line rate, two thirds with a

@@ -28,6 +28,7 @@ package vg_top_tests_pkg;
   `include "vg_test_stats_top.svh"
   `include "vg_test_fec.svh"
   `include "vg_test_stats_reset.svh"
+  `include "vg_test_ptp_step.svh"
 
   function automatic vg_test_base make_top_test(string name, vg_env env);
     vg_test_apb_regs   t_apb;
@@ -48,6 +49,7 @@ package vg_top_tests_pkg;
     vg_test_stats_top  t_stats;
     vg_test_fec        t_fec;
     vg_test_stats_reset t_srst;
+    vg_test_ptp_step   t_pstep;
     case (name)
       "apb_regs": begin t_apb = new(env); return t_apb; end
       "reset_random_init": begin t_rst = new(env); return t_rst; end
@@ -104,6 +106,8 @@ package vg_top_tests_pkg;
       "fec_ptp_ts_10g": begin t_pts = new(name, env, 1'b0); t_pts.fec = 1'b1; return t_pts; end
       "stats_reset_10g": begin t_srst = new(name, env, 1'b0); return t_srst; end
       "stats_reset_25g": begin t_srst = new(name, env, 1'b1); return t_srst; end
+      "ptp_step_25g": begin t_pstep = new(name, env, 1'b1); return t_pstep; end
+      "ptp_step_10g": begin t_pstep = new(name, env, 1'b0); return t_pstep; end
       default: return null;
     endcase
   endfunction
