@@ -334,6 +334,20 @@ coverage of all top-level runs counts, not one test's.
        passes afterwards.
      - ``cg_reset.x_kind_traffic``
      - none
+   * - reset values from random initial state
+     - ``reset_values`` (gateway), ``sensor_reset_values`` (sensor port); seeds 1 to 4
+     - After power-on from random initial state, SerDes silent, 2000 core cycles after the
+       resets: every register with a reset value in the register map and the psfp unit
+       page's register map (a table of address, reset value and compared bits typed from
+       their reset columns; ``GCL_STATUS`` 0, ``PSG_STATUS`` 0x00000003 for every gate, the
+       operational, ConfigChangeTime and read-back registers, the page counts from the page
+       information registers) read and compared. Not compared: registers whose reset column
+       is "-", the counters of line events a silent line may give (``PRX_ERR_BLOCKS``,
+       ``PRX_INVALID_SH``, ``PTX_IDLE_INSERTS``, ``RA_IDLE_DEL``, ``RA_IDLE_INS``,
+       ``RA_SEQ_DEL``), the link-change causes of ``IRQ_CAUSE``, the statistics counters (no
+       reset).
+     - none
+     - ``reset_values_checked`` (no target)
    * - 10G main path
      - ``loopback_10g``, ``loopback_10g_ppm``, ``sensor_loopback_10g``, ``dw64_loopback_10g``
      - Host TX to queues, selector, merge, framer, PCS TX, SerDes loopback (random bit

@@ -29,6 +29,7 @@ package vg_top_tests_pkg;
   `include "vg_test_fec.svh"
   `include "vg_test_stats_reset.svh"
   `include "vg_test_ptp_step.svh"
+  `include "vg_test_reset_values.svh"
 
   function automatic vg_test_base make_top_test(string name, vg_env env);
     vg_test_apb_regs   t_apb;
@@ -50,6 +51,7 @@ package vg_top_tests_pkg;
     vg_test_fec        t_fec;
     vg_test_stats_reset t_srst;
     vg_test_ptp_step   t_pstep;
+    vg_test_reset_values t_rval;
     case (name)
       "apb_regs": begin t_apb = new(env); return t_apb; end
       "reset_random_init": begin t_rst = new(env); return t_rst; end
@@ -108,6 +110,7 @@ package vg_top_tests_pkg;
       "stats_reset_25g": begin t_srst = new(name, env, 1'b1); return t_srst; end
       "ptp_step_25g": begin t_pstep = new(name, env, 1'b1); return t_pstep; end
       "ptp_step_10g": begin t_pstep = new(name, env, 1'b0); return t_pstep; end
+      "reset_values": begin t_rval = new(name, env); return t_rval; end
       default: return null;
     endcase
   endfunction
