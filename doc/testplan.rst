@@ -2498,6 +2498,15 @@ or miscorrected, and the design must do the same.
        1 and ``IRQ_CAUSE.FEC_LOCK_LOSS`` set within 10 us, the link returns with FEC lock, and
        30 frames sent after the recovery all arrive (frames around the slip are not checked).
      - ``fec_link_up_us``. No target.
+   * - FEC lock with ``N_GOOD`` 1
+     - ``fec_lock_ngood1_25g`` (gateway at 25G, 12 slips), ``sensor_fec_lock_ngood1_10g``
+       (sensor port at 10G, 6 slips); seed 1
+     - ``PRX_FEC_LOCK`` 0x0801 written with FEC on under ``MAC_CTRL.SOFT_RST``; the FEC lock
+       from the power-on boundary and after each slip of the receive stream (new SerDes bit
+       offset): FEC block lock, the link up, 30 frames intact through the loopback; the FEC
+       decoder's bound checker (``vg_fec_dec_sva``) requires every block handed to the PCS in
+       lock to follow the block before it in FEC block order.
+     - ``fec_ngood1_locks``. No target.
    * - reset under traffic with FEC
      - ``fec_reset_25g``, seeds 1, 2
      - ``MAC_CTRL.SOFT_RST`` under traffic and bursts: ``PRX_FEC_CORRECTED`` nonzero before and

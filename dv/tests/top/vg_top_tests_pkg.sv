@@ -30,6 +30,7 @@ package vg_top_tests_pkg;
   `include "vg_test_stats_reset.svh"
   `include "vg_test_ptp_step.svh"
   `include "vg_test_reset_values.svh"
+  `include "vg_test_fec_ngood.svh"
 
   function automatic vg_test_base make_top_test(string name, vg_env env);
     vg_test_apb_regs   t_apb;
@@ -52,6 +53,7 @@ package vg_top_tests_pkg;
     vg_test_stats_reset t_srst;
     vg_test_ptp_step   t_pstep;
     vg_test_reset_values t_rval;
+    vg_test_fec_ngood  t_fng;
     case (name)
       "apb_regs": begin t_apb = new(env); return t_apb; end
       "reset_random_init": begin t_rst = new(env); return t_rst; end
@@ -111,6 +113,8 @@ package vg_top_tests_pkg;
       "ptp_step_25g": begin t_pstep = new(name, env, 1'b1); return t_pstep; end
       "ptp_step_10g": begin t_pstep = new(name, env, 1'b0); return t_pstep; end
       "reset_values": begin t_rval = new(name, env); return t_rval; end
+      "fec_lock_ngood1_25g": begin t_fng = new(name, env, 1'b1); return t_fng; end
+      "fec_lock_ngood1_10g": begin t_fng = new(name, env, 1'b0); return t_fng; end
       default: return null;
     endcase
   endfunction
