@@ -774,6 +774,18 @@ Checkers common to these tests:
        on the merge with the link-failure restart).
      - none
      - none
+   * - verify restart after a link return and a soft reset
+     - ``preempt_verify_ret_10g`` (gateway at 10G), ``sensor_preempt_verify_ret_10g`` (sensor
+       port); seeds 1 and 2
+     - A link partner that never answers; ``TXMM_MS_CYCLES`` 2000, ``TXMM_VERIFY_TIME`` 1,
+       ``TXMM_VERIFY_LIMIT`` 3, ``MERGE_EN``. After setting ``MERGE_EN`` and after each of six
+       events in a shuffled order (signal detect low for 0.3 to 6 us, twice; receive bit
+       errors at a rate of 0.3 for 3 us, twice; ``MAC_CTRL.SOFT_RST`` for 300 ns with
+       ``MERGE_EN`` kept, twice): exactly three verify mPackets, one verify time (5.12 us)
+       apart within 0.5 us, the first within one verify time of the link being seen up,
+       VERIFYING before the third one's wait ends, FAILED 5 us after, no fourth.
+     - none
+     - ``verify_ret_rounds`` (no target)
    * - receive side: reassembly and error discard
      - ``preempt_rx_errors_25g`` (gateway at 25G, link partner), seeds 1 and 2;
        ``sensor_preempt_rx_errors_10g`` (sensor port at 10G, the same cases with

@@ -17,6 +17,7 @@
 `include "vg_pre_test_link.svh"
 `include "vg_pre_test_linerate.svh"
 `include "vg_pre_test_sw_hold.svh"
+`include "vg_pre_test_verify_ret.svh"
 
 function automatic vg_test_base make_preempt_test(string name, vg_env env);
   vg_pre_test_latency t_lat;
@@ -30,6 +31,7 @@ function automatic vg_test_base make_preempt_test(string name, vg_env env);
   vg_pre_test_link    t_lk;
   vg_pre_test_linerate t_lr;
   vg_pre_test_sw_hold t_hold;
+  vg_pre_test_verify_ret t_vret;
   case (name)
     "preempt_latency_25g": begin
       t_lat = new(env);
@@ -98,6 +100,10 @@ function automatic vg_test_base make_preempt_test(string name, vg_env env);
     "sensor_preempt_sw_hold_10g": begin
       t_hold = new(env, 1'b0, 1'b1);
       return t_hold;
+    end
+    "preempt_verify_ret_10g": begin
+      t_vret = new(name, env);
+      return t_vret;
     end
     default: return null;
   endcase
