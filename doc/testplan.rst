@@ -3140,6 +3140,12 @@ with the resolved fates, and interrupt causes 23 and 24 with the model's events.
      - Soft reset and external resets under traffic: tables and ``PSFP_CTRL`` kept through the
        soft reset and back to reset values after the external resets, blocked and
        MarkAllFramesRed states and counters cleared, traffic after each.
+   * - ``psfp_gate_reset_25g``, ``psfp_sensor_gate_reset_10g`` (seeds 1, 2)
+     - Soft reset with a two-entry stream gate list running and ``CLOSED_INV_RX`` set:
+       afterwards ``PSG_STATUS`` 0x00000003 (list stopped, closed states, operational and
+       pending flags clear, the administrative state open), ``PSG_OPER_*`` zero, ``PSG_CTRL``
+       and ``PSG_ADMIN_*`` kept, and ten frames of the stream, half in the old list's closed
+       intervals, all pass.
 
 Not checked: the preemptable context (no test sends preemptable frames), frames abandoned by a
 ``sof`` without ``eof``, a time step with a list running, the restart of a list by

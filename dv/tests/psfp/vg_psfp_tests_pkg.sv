@@ -27,6 +27,7 @@ package vg_top_tests_pkg;
   `include "vg_psfp_test_linerate.svh"
   `include "vg_psfp_test_rewrite.svh"
   `include "vg_psfp_test_reset.svh"
+  `include "vg_psfp_test_gate_reset.svh"
 
   function automatic vg_test_base make_test(string name, vg_env env);
     vg_psfp_test_sid        t_sid;
@@ -38,6 +39,7 @@ package vg_top_tests_pkg;
     vg_psfp_test_linerate   t_line;
     vg_psfp_test_rewrite    t_rw;
     vg_psfp_test_reset      t_rst;
+    vg_psfp_test_gate_reset t_grst;
     if (name inside {"psfp_sid_25g", "psfp_sensor_sid_10g"}) begin
       t_sid = new(name, env);
       return t_sid;
@@ -73,6 +75,10 @@ package vg_top_tests_pkg;
     if (name inside {"psfp_reset_25g", "psfp_sensor_reset_10g"}) begin
       t_rst = new(name, env);
       return t_rst;
+    end
+    if (name inside {"psfp_gate_reset_25g", "psfp_sensor_gate_reset_10g"}) begin
+      t_grst = new(name, env);
+      return t_grst;
     end
     return null;
   endfunction
