@@ -1409,6 +1409,34 @@ timestamps:
      - none
      - ``ts_tx_err_max_cycles`` (target at most 1 core cycle); ``onestep_line_frames``,
        ``onestep_origin_frames``, ``onestep_rollover_updates`` (no target)
+   * - one-step after a datapath reset
+     - ``ptp_onestep_reset_10g`` (gateway), ``sensor_ptp_onestep_reset_10g`` (sensor port),
+       10G; seed 1
+     - The first timestamped frame after power-on, ``MAC_CTRL.SOFT_RST`` and each external
+       reset alone (``rst_tx_pma_n``, ``rst_rx_pma_n``, ``rst_host_n``; three times each,
+       shuffled) is a one-step Sync with the origin or the transparent command, or a two-step
+       frame with the one-step Sync right behind it; eight frames with random commands
+       follow. Every timestamp within one core cycle plus the rounding of the /S/ block's PMA
+       departure plus ``TSU_EGRESS_LAT`` (two-step rounded to the nearest nanosecond, +-0.5
+       ns; one-step with its fraction dropped, up to 1 ns early); every one-step line frame
+       equal to the model's frame for its completion. ``rst_core_n`` alone is not run (it resets the
+       registers and the PTP clock as power-on does).
+     - none
+     - ``onestep_first_err_max_ns``, ``ts_tx_err_max_cycles`` (target at most 1 core cycle
+       plus the rounding)
+   * - one-step with BASE-R FEC
+     - ``ptp_onestep_fec_25g``, ``ptp_onestep_fec_10g`` (gateway), ``sensor_ptp_onestep_fec_10g``
+       (sensor port); seed 1
+     - FEC on in both directions, PMA clocks nominal: one-step Syncs and Delay_Reqs (origin and
+       transparent commands) among two-step PTP frames and frames of 46 to 1500 octets with
+       random commands, back to back and with gaps; every timestamp within one core cycle plus
+       the rounding (as in ``ptp_onestep_reset_10g``) of the departure of the first bit of the
+       /S/ block; every one-step line
+       frame equal to the model's frame; the test fails unless one-step frames were checked at
+       all 32 FEC block positions (error range per position printed).
+     - none
+     - ``onestep_fec_positions`` (target 32), ``onestep_fec_err_max_ns``,
+       ``ts_tx_err_max_cycles`` (target at most 1 core cycle plus the rounding)
 
 Not checked by these tests: the egress estimate ``tsu_tx_egress_*`` other than through the
 one-step completions; a lost phase record (``PTX_TS_DROPS``, ``NO_RECORD``) and the entry

@@ -31,6 +31,8 @@ package vg_top_tests_pkg;
   `include "vg_test_ptp_step.svh"
   `include "vg_test_reset_values.svh"
   `include "vg_test_fec_ngood.svh"
+  `include "vg_test_ptp_1s_reset.svh"
+  `include "vg_test_ptp_1s_fec.svh"
 
   function automatic vg_test_base make_top_test(string name, vg_env env);
     vg_test_apb_regs   t_apb;
@@ -54,6 +56,8 @@ package vg_top_tests_pkg;
     vg_test_ptp_step   t_pstep;
     vg_test_reset_values t_rval;
     vg_test_fec_ngood  t_fng;
+    vg_test_ptp_1s_reset t_p1r;
+    vg_test_ptp_1s_fec t_p1f;
     case (name)
       "apb_regs": begin t_apb = new(env); return t_apb; end
       "reset_random_init": begin t_rst = new(env); return t_rst; end
@@ -115,6 +119,9 @@ package vg_top_tests_pkg;
       "reset_values": begin t_rval = new(name, env); return t_rval; end
       "fec_lock_ngood1_25g": begin t_fng = new(name, env, 1'b1); return t_fng; end
       "fec_lock_ngood1_10g": begin t_fng = new(name, env, 1'b0); return t_fng; end
+      "ptp_onestep_reset_10g": begin t_p1r = new(name, env, 1'b0); return t_p1r; end
+      "ptp_onestep_fec_25g": begin t_p1f = new(name, env, 1'b1); return t_p1f; end
+      "ptp_onestep_fec_10g": begin t_p1f = new(name, env, 1'b0); return t_p1f; end
       default: return null;
     endcase
   endfunction
