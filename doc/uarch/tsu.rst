@@ -151,11 +151,13 @@ value 0x028F5C29 is 2.56 ns within 2^-24 ns.
 
 Every cycle the clock adds the increment. To fit one 2.56 ns period the carry chain is cut by
 precomputation: a registered adder constant ``A`` (the increment's nanoseconds, plus the
-signed offset in the cycle of a step) is expanded one cycle ahead into eight registered 32-bit
-constants ``A + c + j 10^9`` (c = 0, 1; j = -1, 0, +1, and -2 for a step); the clock stage
-adds each to the nanoseconds in parallel with the 32-bit fraction add, then the fraction carry
-selects the ``+1`` set and the signs select one result (carry into seconds, none, borrow from
-seconds; two carries only in a step). The seconds use four parallel 48-bit adds with
+signed offset in the cycle of a step) is expanded one cycle ahead into eight registered 33-bit
+two's-complement constants ``A + c + j 10^9`` (c = 0, 1; j = -1, 0, +1, and -2 for a step);
+the clock stage adds each to the nanoseconds in parallel with the 32-bit fraction add, then the
+fraction carry selects the ``+1`` set and the signs (bit 32) select one result (carry into
+seconds, none, borrow from seconds; two carries only in a step). With both nanosecond values
+below 10^9 the raw sum ``ns + A + c`` of a step lies in [-(10^9 - 1), 2 10^9 + 255], so its
+candidate ``raw - 2 10^9`` reaches -3 10^9: 33 bits hold every candidate's sign. The seconds use four parallel 48-bit adds with
 registered constants (-1, 0, +1 in normal counting; the offset seconds minus one, plus zero,
 one or two in a step cycle). No select precedes an adder: the stage depth is one 48-bit add
 and the selects (fraction carry, three sign levels, the set). Selecting the constant by the

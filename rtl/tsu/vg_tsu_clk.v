@@ -3,8 +3,8 @@
 // Function: every cycle the clock adds the increment (TSU_INCR: 8 bits of ns, 24 bits of
 // 2^-24 ns). The ns carry chain is cut by precomputation: the adder constant A (increment ns,
 // plus the signed offset in a step cycle) is expanded one cycle ahead into registered
-// constants A + c + j * 10^9 (carry c in 0..1, j in -1..2, j = 2 only for a step); the clock
-// stage adds all eight to ns and the four seconds constants to the seconds in parallel with
+// 33-bit constants A + c - j * 10^9 (carry c in 0..1, j in -1..2, j = 2 only for a step); the
+// clock stage adds all eight to ns and the four seconds constants to the seconds alongside
 // the fraction add, then the fraction carry picks c and the signs pick j (selects only after
 // the adders). A set loads the time with a zero fraction. PPS: pps_out rises with the first
 // cycle of a second reached by counting and stays high for pps_width cycles (0 acts as 1).
@@ -41,13 +41,17 @@ module vg_tsu_clk (
     end
   endgenerate
 
-  localparam [31:0] S1 = VG_TSU_NS_PER_S;
-  localparam [31:0] S2 = VG_TSU_NS_PER_S + VG_TSU_NS_PER_S;
+  // Candidates are 33-bit two's complement: the step raw sum lies in [-(10^9 - 1),
+  // 2 * 10^9 + 255] (TSU_SET_NS and TSU_OFS_NS are below 10^9), so raw - 2 * 10^9 reaches
+  // -3 * 10^9, below -2^31; bit 32 is the sign of every candidate.
+  localparam integer KW = 33;
+  localparam [KW-1:0] S1 = {1'b0, VG_TSU_NS_PER_S};
+  localparam [KW-1:0] S2 = {1'b0, VG_TSU_NS_PER_S} + {1'b0, VG_TSU_NS_PER_S};
 
   // ---------------------------------------------------------------------------------------
   // Constant expansion (one cycle ahead of the clock stage).
   // ---------------------------------------------------------------------------------------
-  reg [31:0] k_q[0:7];  // index {j + 1 (2 bits), c}: A + c + j * 10^9
+  reg [KW-1:0] k_q[0:7];  // index {j + 1 (2 bits), c}: A + c + j * 10^9
   reg [47:0] ks_q[0:3];  // seconds constants for j = -1..2
   reg [23:0] incf_q;  // fraction increment, in step with the constants
   reg set_q;
@@ -55,9 +59,9 @@ module vg_tsu_clk (
   reg [47:0] set_sec_q;
   reg [29:0] set_ns_q;
 
-  wire [31:0] ofs_ns_w = {2'b00, ofs_ns};
-  wire [31:0] inc_ns_w = {24'd0, incr[31:24]};
-  wire [31:0] a_w = !step_go ? inc_ns_w : (ofs_neg ? inc_ns_w - ofs_ns_w : inc_ns_w + ofs_ns_w);
+  wire [KW-1:0] ofs_ns_w = {3'b000, ofs_ns};
+  wire [KW-1:0] inc_ns_w = {25'd0, incr[31:24]};
+  wire [KW-1:0] a_w = !step_go ? inc_ns_w : (ofs_neg ? inc_ns_w - ofs_ns_w : inc_ns_w + ofs_ns_w);
   wire [47:0] ofs_sec_w = !step_go ? 48'd0 : (ofs_neg ? 48'd0 - ofs_sec : ofs_sec);
 
   always @(posedge clk or negedge rst_n) begin
@@ -74,13 +78,13 @@ module vg_tsu_clk (
   // k_q[2j' + c] = A + c + offset j': j' = 0: -10^9, 1: 0, 2: +10^9, 3: -2 * 10^9.
   always @(posedge clk) begin
     k_q[0] <= a_w - S1;
-    k_q[1] <= a_w - S1 + 32'd1;
+    k_q[1] <= a_w - S1 + 33'd1;
     k_q[2] <= a_w;
-    k_q[3] <= a_w + 32'd1;
+    k_q[3] <= a_w + 33'd1;
     k_q[4] <= a_w + S1;
-    k_q[5] <= a_w + S1 + 32'd1;
+    k_q[5] <= a_w + S1 + 33'd1;
     k_q[6] <= a_w - S2;
-    k_q[7] <= a_w - S2 + 32'd1;
+    k_q[7] <= a_w - S2 + 33'd1;
     ks_q[0] <= ofs_sec_w - 48'd1;
     ks_q[1] <= ofs_sec_w;
     ks_q[2] <= ofs_sec_w + 48'd1;
@@ -95,19 +99,20 @@ module vg_tsu_clk (
   // ---------------------------------------------------------------------------------------
   // Clock stage: parallel candidates, select by the fraction carry and the signs.
   // ---------------------------------------------------------------------------------------
-  reg  [47:0] sec_q;
-  reg  [29:0] ns_q;
-  reg  [31:0] frac_q;
-  reg         step_out_q;
+  reg  [  47:0] sec_q;
+  reg  [  29:0] ns_q;
+  reg  [  31:0] frac_q;
+  reg           step_out_q;
 
-  wire [32:0] frac_sum = {1'b0, frac_q} + {1'b0, incf_q, 8'd0};
-  wire        fc = frac_sum[32];
-  wire [31:0] ns_w = {2'b00, ns_q};
+  wire [  32:0] frac_sum = {1'b0, frac_q} + {1'b0, incf_q, 8'd0};
+  wire          fc = frac_sum[32];
+  wire [KW-1:0] ns_w = {3'b000, ns_q};
   // The raw sum is ns + A + c; each candidate is ns plus one registered constant, formed for
   // both carries, so no carry chain and no select sits in front of the adders; the fraction
-  // carry and the signs only select. The raw sum lies in (-2^30 - 256, 2 * 10^9 + 2^30).
-  wire [31:0] v_w                                              [0:7];
-  wire [47:0] sec_w                                            [0:3];
+  // carry and the signs only select. The raw sum lies in [-(10^9 - 1), 2 * 10^9 + 255]: one
+  // of raw + 10^9, raw, raw - 10^9 and raw - 2 * 10^9 is in [0, 10^9).
+  wire [KW-1:0] v_w                                              [0:7];
+  wire [  47:0] sec_w                                            [0:3];
   genvar gi;
   generate
     for (gi = 0; gi < 8; gi = gi + 1) begin : g_ns
@@ -119,24 +124,24 @@ module vg_tsu_clk (
   endgenerate
   // The carry selects as AND-OR, so that synthesis does not share the two adders of a pair
   // into one adder behind a multiplexer (which would put the select before the add again).
-  wire [31:0] fc_m = {32{fc}};
-  wire [31:0] v_sub1 = (fc_m & v_w[1]) | (~fc_m & v_w[0]);  // raw - 10^9
-  wire [31:0] v_raw = (fc_m & v_w[3]) | (~fc_m & v_w[2]);  // raw
-  wire [31:0] v_add1 = (fc_m & v_w[5]) | (~fc_m & v_w[4]);  // raw + 10^9
-  wire [31:0] v_sub2 = (fc_m & v_w[7]) | (~fc_m & v_w[6]);  // raw - 2 * 10^9 (step only)
+  wire [KW-1:0] fc_m = {KW{fc}};
+  wire [KW-1:0] v_sub1 = (fc_m & v_w[1]) | (~fc_m & v_w[0]);  // raw - 10^9
+  wire [KW-1:0] v_raw = (fc_m & v_w[3]) | (~fc_m & v_w[2]);  // raw
+  wire [KW-1:0] v_add1 = (fc_m & v_w[5]) | (~fc_m & v_w[4]);  // raw + 10^9
+  wire [KW-1:0] v_sub2 = (fc_m & v_w[7]) | (~fc_m & v_w[6]);  // raw - 2 * 10^9 (step only)
   reg [47:0] sec_d;
   reg [29:0] ns_d;
   reg wrap_d;
 
   // Bits above the 30-bit result only carry the sign.
-  wire unused_hi = &{1'b0, v_sub1[30], v_raw[30], v_add1[31:30], v_sub2[30]};
+  wire unused_hi = &{1'b0, v_sub1[31:30], v_raw[31:30], v_add1[32:30], v_sub2[31:30]};
 
   // One-hot sign selects; the seconds candidates are selected as AND-OR for the same reason
   // as the carry (no shared adder behind a multiplexer).
-  wire sel_s2 = !v_sub2[31];
-  wire sel_s1 = v_sub2[31] && !v_sub1[31];
-  wire sel_s0 = v_sub2[31] && v_sub1[31] && !v_raw[31];
-  wire sel_a1 = v_sub2[31] && v_sub1[31] && v_raw[31];
+  wire sel_s2 = !v_sub2[KW-1];
+  wire sel_s1 = v_sub2[KW-1] && !v_sub1[KW-1];
+  wire sel_s0 = v_sub2[KW-1] && v_sub1[KW-1] && !v_raw[KW-1];
+  wire sel_a1 = v_sub2[KW-1] && v_sub1[KW-1] && v_raw[KW-1];
   wire [47:0] sec_sel = ({48{sel_s2}} & sec_w[3]) | ({48{sel_s1}} & sec_w[2]) |
       ({48{sel_s0}} & sec_w[1]) | ({48{sel_a1}} & sec_w[0]);
   wire [29:0] ns_sel = ({30{sel_s2}} & v_sub2[29:0]) | ({30{sel_s1}} & v_sub1[29:0]) |
