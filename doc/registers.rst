@@ -321,11 +321,11 @@ offset   name                    acc   lock  reset      fields
                                                         administrative entry GCL_ACC_ADDR, whose entry
                                                         field then advances by one (wraps); PSLVERR
                                                         with BANK = 1 or while CONFIG_PENDING; reads 0
-0x080    GCL_RD_GATES            RO          \-         read buffer: entry GCL_ACC_ADDR of bank BANK as
+0x080    GCL_RD_GATES            RO          0          read buffer: entry GCL_ACC_ADDR of bank BANK as
                                                         read after the last write of GCL_ACC_ADDR or
                                                         GCL_ACC_CMD: [7:0] gate states, [9:8] operation
-0x084    GCL_RD_INTERVAL         RO          \-         [29:0] its time interval
-0x088    GCL_RD_END              RO          \-         [29:0] its end offset in the cycle, written by
+0x084    GCL_RD_INTERVAL         RO          0          [29:0] its time interval
+0x088    GCL_RD_END              RO          0          [29:0] its end offset in the cycle, written by
                                                         the last config change (saturated)
 0x100    CBS_CTRL0               RW          0          shaper s at 0x100 + 0x20 * s, s < NS: [8]
                                                         ENABLE, [2:0] CLASS (bits above log2(NC) read
@@ -561,9 +561,9 @@ offset   name             acc   lock  reset       fields
                                                   read 0; SET wins over STEP in one write
 0x010    TSU_TIME_NS      RO          \-          [29:0] nanoseconds now; the read latches the
                                                   seconds and the fraction of the same cycle
-0x014    TSU_TIME_SEC_LO  RO          \-          [31:0] seconds latched by the TSU_TIME_NS read
-0x018    TSU_TIME_SEC_HI  RO          \-          [15:0] seconds [47:32] latched likewise
-0x01C    TSU_TIME_FRAC    RO          \-          [31:0] fraction in 2^-32 ns latched likewise
+0x014    TSU_TIME_SEC_LO  RO          0           [31:0] seconds latched by the TSU_TIME_NS read
+0x018    TSU_TIME_SEC_HI  RO          0           [15:0] seconds [47:32] latched likewise
+0x01C    TSU_TIME_FRAC    RO          0           [31:0] fraction in 2^-32 ns latched likewise
 0x020    TSU_INCR         RW          0x028F5C29  increment per core cycle: [31:24] nanoseconds,
                                                   [23:0] fraction in 2^-24 ns (reset: 2.56 ns);
                                                   the frequency trim

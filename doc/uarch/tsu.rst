@@ -176,7 +176,8 @@ synthesis at the slow corner.
   (the constant expansion takes one cycle). It does not raise ``tsu_time_step``.
 * Read: a read of ``TSU_TIME_NS`` returns the nanoseconds of one cycle and latches the
   seconds and the fraction of that same cycle; ``TSU_TIME_SEC_LO``, ``TSU_TIME_SEC_HI`` and
-  ``TSU_TIME_FRAC`` return the latched values. Software reads ``TSU_TIME_NS`` first.
+  ``TSU_TIME_FRAC`` return the latched values (0 after the register reset, before the first
+  such read). Software reads ``TSU_TIME_NS`` first.
 * PPS: in the cycle in which the seconds advance by normal counting (not by a set or step)
   ``pps_out`` is loaded high if ``TSU_CTRL.PPS_EN``, and a down-counter loads
   ``TSU_PPS_WIDTH`` (0 acts as 1); the output stays high for that many cycles. So

@@ -333,7 +333,13 @@ module vg_tsel_regs #(
       sw_phys <= acc_bank_q ? oper_bank : !oper_bank;
       sw_addr <= acc_entry_q;
     end
-    if (done_rd) begin
+  end
+
+  // The read buffer is read by software (GCL_RD_*): reset, loaded by each refresh.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdbuf_q <= 128'd0;
+    end else if (done_rd) begin
       rdbuf_q <= sw_rdata;
     end
   end

@@ -245,12 +245,20 @@ module vg_tsu_regs (
     end
   end
 
-  // Read data and the time latch (datapath registers with enables).
+  // Read data (a datapath register with an enable).
   always @(posedge clk) begin
     if (rb_req) begin
       rdata_q <= (err_d || rb_wr) ? 32'd0 : rdata_d;
     end
-    if (rd_time) begin
+  end
+
+  // Latched time (TSU_TIME_SEC_*, TSU_TIME_FRAC, read by software): reset, loaded by the
+  // TSU_TIME_NS read.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tl_sec_q  <= 48'd0;
+      tl_frac_q <= 32'd0;
+    end else if (rd_time) begin
       tl_sec_q  <= time_sec;
       tl_frac_q <= time_frac;
     end
