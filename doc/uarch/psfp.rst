@@ -92,7 +92,12 @@ port                dir  w    meaning
 ==================  ===  ===  ===================================================================
 clk                 in   1    gated core clock of RXCLS_CORE (``clk_rxcls_core``)
 clk_aon             in   1    free-running core clock (``clk_core``): the time-step flag only
-rst_n               in   1    datapath reset of the unit
+rst_n               in   1    register reset (``rst_core_n``): the sub-window's configuration,
+                              staging and read-back registers, the roles of the two list banks
+                              and the list RAM access
+dp_rst_n            in   1    datapath reset (``dp_rst_core_n``): lists, status, operational
+                              values, closed states, query and charge (section "Stream gates,
+                              reset")
 tsu_time_sec        in   48   PTP time bus (interface page, "PTP time bus")
 tsu_time_ns         in   30
 tsu_time_step       in   1
@@ -148,7 +153,7 @@ clk_aon                in   1    free-running core clock (``clk_core``): meter t
 dp_rst_n               in   1    datapath reset (``dp_rst_core_n``): contexts, pipelines, states,
                                  buckets
 rst_n                  in   1    register reset (``rst_core_n``): tables and ``PSFP_CTRL``, the
-                                 gates (kept through a soft reset)
+                                 gates' configuration (kept through a soft reset)
 **RX MAC stream**                ``rxm_valid``, ``rxm_data``, ``rxm_nbytes``, ``rxm_sof``,
                                  ``rxm_eof``, ``rxm_pmac``, ``rxm_status`` (inputs, as the
                                  classifier's)
@@ -668,6 +673,23 @@ Query and charge (``VG_PSFP_GATE_LAT`` cycles, a register per cycle):
 * The closed states hold until software clears them (``PSG_STATUS``, W1C); a gate with one of
   them answers closed. ``gt_irq_closed`` pulses when either state of any gate goes from 0 to 1.
 * A query and a charge of the same gate in one cycle both see the registers of that cycle.
+
+Stream gates, reset
+-------------------
+
+The datapath reset (``dp_rst_n``) stops every list and clears the status (``PSG_STATUS``: state
+in effect back to the administrative one, index, pending, CCT valid, running, operational
+valid, configuration error, both closed states), the operational values (``PSG_OPER_*``), the
+ConfigChangeTime (``PSG_CCT_*``), the used octets, the prefetched entries, the resolver and the
+sequencer. The register reset (``rst_n``) clears the configuration (``PSG_CTRL``,
+``PSG_ADMIN_*``, the staging and read-back registers) and the roles of the two physical banks
+of each gate's list; the datapath reset keeps those roles, so the administrative list that
+software wrote stays administrative through a soft reset, and the operational bank of the RAM
+keeps its entries (``PSG_ENT_RD`` with BANK 1 reads them; the RAM has no reset). After a
+datapath reset a gate with ``GATE_ENABLE`` set shows ``ADMIN_STATE`` and ``ADMIN_IPV``; a
+``CONFIG_CHANGE`` starts its list again. A list access (``PSG_ENT_WR``, ``PSG_ENT_RD``) is
+served while the datapath is held in reset (the sequencer is idle then); a ``CONFIG_CHANGE``
+written then is not taken (the engine is in reset).
 
 Stream gates, power
 -------------------

@@ -753,6 +753,7 @@ module vg_psfp #(
     .clk          (clk),
     .clk_aon      (clk_aon),
     .rst_n        (rst_n),
+    .dp_rst_n     (dp_rst_n),
     .tsu_time_sec (tsu_time_sec),
     .tsu_time_ns  (tsu_time_ns),
     .tsu_time_step(tsu_time_step),

@@ -17,10 +17,12 @@ module vg_psfp_gates #(
   parameter integer GCL_ENTRIES = 16,
   parameter integer GATE_LAT    = 2
 ) (
-  // Clocks and reset: gated core clock of RXCLS_CORE, free-running core clock, datapath reset
+  // Clocks and resets: gated core clock of RXCLS_CORE, free-running core clock; register reset
+  // (the sub-window's configuration, the bank roles) and datapath reset (lists and states)
   input  wire        clk,
   input  wire        clk_aon,
   input  wire        rst_n,
+  input  wire        dp_rst_n,
   // PTP time bus from tsu
   input  wire [47:0] tsu_time_sec,
   input  wire [29:0] tsu_time_ns,
@@ -80,16 +82,16 @@ module vg_psfp_gates #(
   reg         step_seen_q;
   wire        step_ev_w;
 
-  always @(posedge clk_aon or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk_aon or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
       step_tgl_q <= 1'b0;
     end else if (tsu_time_step) begin
       step_tgl_q <= !step_tgl_q;
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
       time_sec_q  <= 48'd0;
       time_ns_q   <= 30'd0;
       step_seen_q <= 1'b0;
@@ -219,6 +221,7 @@ module vg_psfp_gates #(
   ) u_eng (
     .clk          (clk),
     .rst_n        (rst_n),
+    .dp_rst_n     (dp_rst_n),
     .time_sec     (time_sec_q),
     .time_ns      (time_ns_q),
     .time_step    (step_ev_w),
@@ -308,8 +311,8 @@ module vg_psfp_gates #(
   assign set_inv_w = (gq_valid && !q_state_w) ? (q_hit_w & cfg_inv_en) : {G{1'b0}};
   assign set_oct_w = (gc_valid && !c_ok_w) ? (c_hit_w & cfg_oct_en) : {G{1'b0}};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
       a1_valid_q    <= 1'b0;
       c1_valid_q    <= 1'b0;
       closed_inv_q  <= {G{1'b0}};
@@ -341,8 +344,8 @@ module vg_psfp_gates #(
   genvar g;
   generate
     for (g = 0; g < G; g = g + 1) begin : g_used
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always @(posedge clk or negedge dp_rst_n) begin
+        if (!dp_rst_n) begin
           used_q[g*28+:28] <= 28'd0;
         end else if (g_take[g]) begin
           used_q[g*28+:28] <= 28'd0;
@@ -364,8 +367,8 @@ module vg_psfp_gates #(
       reg       c2_valid_q;
       reg       c2_ok_q;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always @(posedge clk or negedge dp_rst_n) begin
+        if (!dp_rst_n) begin
           a2_valid_q <= 1'b0;
           c2_valid_q <= 1'b0;
         end else begin
@@ -419,8 +422,8 @@ module vg_psfp_gates #(
 
   assign gt_wake = (due_w != {G{1'b0}}) || (step_ev_w && (cfg_en != {G{1'b0}}));
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
       gt_idle <= 1'b0;
     end else begin
       gt_idle <= !eng_busy && !regs_busy && !gq_valid && !gc_valid && !a1_valid_q &&

@@ -12,13 +12,16 @@
 // changes two edges after the time reaches a start); a job writes the next entry at the end of
 // P3 and arms it one edge later. sw_done one cycle after the access takes the port.
 // Handshakes: sw_req held until sw_done (one cycle); cfg_chg and the clears are strobes.
+// Resets: dp_rst_n stops every list and clears status, operational values and requests;
+// rst_n (register reset) clears the bank roles and the register access only.
 module vg_psfp_gates_eng #(
   parameter integer GATES       = 8,
   parameter integer GCL_ENTRIES = 16
 ) (
-  // Gated core clock and datapath reset
+  // Gated core clock; register reset (bank roles, register access) and datapath reset (lists)
   input  wire                clk,
   input  wire                rst_n,
+  input  wire                dp_rst_n,
   // Registered PTP time (the caller registers the bus once) and the time step event
   input  wire [        47:0] time_sec,
   input  wire [        29:0] time_ns,
@@ -182,14 +185,13 @@ module vg_psfp_gates_eng #(
 
       assign take_w[g] = nrdy_q[g] && ge_q[g] && !flush_w;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always @(posedge clk or negedge dp_rst_n) begin
+        if (!dp_rst_n) begin
           en_q[g]     <= 1'b0;
           run_q[g]    <= 1'b0;
           pend_q[g]   <= 1'b0;
           cctv_q[g]   <= 1'b0;
           operv_q[g]  <= 1'b0;
-          obank_q[g]  <= 1'b0;
           err_q[g]    <= 1'b0;
           nv_q[g]     <= 1'b0;
           nrdy_q[g]   <= 1'b0;
@@ -198,6 +200,9 @@ module vg_psfp_gates_eng #(
           rr_req_q[g] <= 1'b0;
           ge_q[g]     <= 1'b0;
           tag_q[g*8+:8] <= 8'd0;
+          cidx_q[g*4+:4] <= 4'd0;
+          ccts_q[g*48+:48] <= 48'd0;
+          cctn_q[g*30+:30] <= 30'd0;
         end else begin
           en_q[g] <= cfg_en[g];
           ge_q[g] <= tge(time_sec, time_ns, ns_sec_q[g*48+:48], ns_ns_q[g*30+:30]);
@@ -217,7 +222,6 @@ module vg_psfp_gates_eng #(
               pend_q[g]  <= 1'b0;
               cctv_q[g]  <= 1'b0;
               operv_q[g] <= 1'b1;
-              obank_q[g] <= !obank_q[g];
             end
           end else if (chg_w[g]) begin
             pend_q[g] <= 1'b1;
@@ -257,8 +261,24 @@ module vg_psfp_gates_eng #(
             pf_req_q[g] <= 1'b1;
           end
           if (take_w[g]) begin
-            tag_q[g*8+:8] <= tag_q[g*8+:8] + 8'd1;
+            tag_q[g*8+:8]  <= tag_q[g*8+:8] + 8'd1;
+            cidx_q[g*4+:4] <= nidx_q[g*4+:4];
           end
+          // Status read by software (PSG_STATUS, PSG_CCT_*): reset, loaded with an enable.
+          if (rs_cct_w[g]) begin
+            ccts_q[g*48+:48] <= rs_sec;
+            cctn_q[g*30+:30] <= rs_ns;
+          end
+        end
+      end
+
+      // Roles of the two physical banks: kept through a datapath reset, so that the
+      // administrative list that software wrote stays administrative.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          obank_q[g] <= 1'b0;
+        end else if (take_w[g] && ncfg_q[g]) begin
+          obank_q[g] <= !obank_q[g];
         end
       end
 
@@ -266,7 +286,6 @@ module vg_psfp_gates_eng #(
       always @(posedge clk) begin
         if (take_w[g]) begin
           cw_q[g*64+:64]     <= nw_q[g*64+:64];
-          cidx_q[g*4+:4]     <= nidx_q[g*4+:4];
           cs_sec_q[g*48+:48] <= ns_sec_q[g*48+:48];
           cs_ns_q[g*30+:30]  <= ns_ns_q[g*30+:30];
           coff_q[g*31+:31]   <= noff_q[g*31+:31];
@@ -274,10 +293,6 @@ module vg_psfp_gates_eng #(
             sc_sec_q[g*48+:48] <= ns_sec_q[g*48+:48];
             sc_ns_q[g*30+:30]  <= ns_ns_q[g*30+:30];
           end
-        end
-        if (rs_cct_w[g]) begin
-          ccts_q[g*48+:48] <= rs_sec;
-          cctn_q[g*30+:30] <= rs_ns;
         end
         if (wr_nxt_w[g]) begin
           nw_q[g*64+:64]     <= j_word_w;
@@ -292,8 +307,8 @@ module vg_psfp_gates_eng #(
 
       // Operational copies: the administrative values at the switch (the window refuses
       // writes to them while the change is pending, so they are the values of the change).
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+      always @(posedge clk or negedge dp_rst_n) begin
+        if (!dp_rst_n) begin
           olen_q[g*5+:5]    <= 5'd0;
           obs_q[g*48+:48]   <= 48'd0;
           obn_q[g*30+:30]   <= 30'd0;
@@ -374,7 +389,7 @@ module vg_psfp_gates_eng #(
     .LEAD_NS(VG_PSFP_GCL_LEAD_NS)
   ) u_resolve (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(dp_rst_n),
     .start(rs_start_w),
     .now_sec(time_sec),
     .now_ns(time_ns),
@@ -395,8 +410,8 @@ module vg_psfp_gates_eng #(
   assign rs_cct_w = (rs_ok_w && rs_cct_q) ? rs_hit_w : {G{1'b0}};
   assign rs_rst_w = (rs_ok_w && !rs_cct_q) ? rs_hit_w : {G{1'b0}};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
       rs_run_q  <= 1'b0;
       rs_gate_q <= 3'd0;
       rs_cct_q  <= 1'b0;
@@ -482,18 +497,25 @@ module vg_psfp_gates_eng #(
     endcase
   end
 
-  // Start jobs: a resolved CCT of a gate that does not run, or a resolved restart.
+  // The register access is served while the datapath is held in reset (sq_q is idle then).
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sw_done <= 1'b0;
+    end else begin
+      sw_done <= sw_take_w;
+    end
+  end
+
+  // Start jobs: a resolved CCT of a gate that does not run, or a resolved restart.
+  always @(posedge clk or negedge dp_rst_n) begin
+    if (!dp_rst_n) begin
       sq_q      <= S_IDLE;
       st_pend_q <= 1'b0;
       st_gate_q <= 3'd0;
       st_cfg_q  <= 1'b0;
       jkill_q   <= 1'b0;
-      sw_done   <= 1'b0;
     end else begin
-      sq_q    <= sq_nx;
-      sw_done <= sw_take_w;
+      sq_q <= sq_nx;
       if (st_take_w || ((stop_w | step_w) & st_hit_w) != {G{1'b0}}) begin
         st_pend_q <= 1'b0;
       end else if ((rs_cct_w & ~run_q) != {G{1'b0}} || rs_rst_w != {G{1'b0}}) begin
