@@ -326,9 +326,12 @@ Verify and respond (``vg_txmm_verify``)
 ---------------------------------------
 
 States (``TXMM_STATUS[6:4]``, the Clause 30 status values): DISABLED while ``VERIFY_DIS``;
-otherwise INITIAL while ``MERGE_EN`` is clear or the link is down (``pwr_link_ok`` low), and in
-the cycle of a link event (``pwr_mm_link_chg``); ``MERGE_EN`` set with the link up, from
-INITIAL or DISABLED, enters VERIFYING with the attempt count at 0 and a verify request pending.
+otherwise INITIAL while ``MERGE_EN`` is clear or the link is down (``pwr_link_ok`` low), in the
+first cycle of the link up (the merge's registered copy of ``pwr_link_ok``, reset low by the
+datapath reset, still low) and in the cycle of a link event (``pwr_mm_link_chg``, one edge
+after the level changed), so a link return restarts verification once; ``MERGE_EN`` set with
+the link up, from INITIAL or DISABLED, enters VERIFYING with the attempt count at 0 and a
+verify request pending.
 
 * VERIFYING: a pending verify request goes out at a boundary where no preemptable frame is
   suspended (selection step 4); its first word starts the timer and counts an attempt.
@@ -379,20 +382,20 @@ of it is held for the merge in pwr's ungated link-event register and reaches the
 one-cycle ``pwr_mm_link_chg`` in its own clock, so a failure that comes and goes while the
 merge's clock is stopped still restarts verification (power page, "Clock gating").
 
-* Verification restarts (previous section): INITIAL in the cycle of the event and while the
-  link is down.
-* Suspended frame: a preemptable frame that is suspended when the link fails (the event with
-  the link down, or the link down) is ended: its abort flag is set, and at the next boundary
-  (selection step 2, behind a MAC control frame only) its next word is sent as a continuation
-  mPacket (SMD-C, frag_count) of that one word with ``txmm_eop``, ``txmm_final`` 1 and
-  ``txmm_err``, so the framer ends it with /E/ instead of an FCS and closes the preemptable CRC
-  context; the receiver discards the reassembly (the RX MAC discards an open reassembly on the
+* Verification restarts (previous section): INITIAL while the link is down, in its first cycle
+  up and in the cycle of the event; it enters VERIFYING once, in the next cycle.
+* Suspended frame: a preemptable frame that is suspended when the link fails (the same term as the
+  restart: the link down, its first cycle up or the event) is ended: its abort flag is set, and at
+  the next boundary (selection step 2, behind a MAC control frame only) its next word is sent as a
+  continuation mPacket (SMD-C, frag_count) of that one word with ``txmm_eop``, ``txmm_final`` 1
+  and ``txmm_err``, so the framer ends it with /E/ instead of an FCS and closes the preemptable
+  CRC context; the receiver discards the reassembly (the RX MAC discards an open reassembly on the
   link loss anyway). The rest of the frame is then discarded by the merge: the preemptable lane
-  pops every word the context presents up to and including the frame's eof word (a word per
-  cycle, at the context's rate), and ``txmm_pre_done`` pulses for the frame when its eof word is
-  popped (or with the sent word if that was its eof). The context sees an ordinary stream taken
-  to its end, so the frame's pages return as usual and nothing is counted as an underrun. The
-  end is a ``VG_STM_LINK_ABORT`` event (statistics counter ``MM_LINK_ABORT``).
+  pops every word the context presents up to and including the frame's eof word (a word per cycle,
+  at the context's rate), and ``txmm_pre_done`` pulses for the frame when its eof word is popped
+  (or with the sent word if that was its eof). The context sees an ordinary stream taken to its
+  end, so the frame's pages return as usual and nothing is counted as an underrun. The end is a
+  ``VG_STM_LINK_ABORT`` event (statistics counter ``MM_LINK_ABORT``).
 * A preemptable frame in progress (not suspended) and express frames are not touched: the
   framer's RS fault reaction decides what the line carries during a fault (TX framer page).
 * ``MERGE_EN`` or ``VERIFY_DIS`` changing does not end a suspended frame: it is resumed and
@@ -585,7 +588,7 @@ The whole unit runs on the TXMM gated clock (power page, "Clock gating").
   VERIFYING stays open, since its timer must run); no lane discard flag, abort flag or
   discard of an aborted frame is set; no word is presented (``txq_exp_valid``,
   ``txq_pre_valid``, ``txfr_fc_valid``), no ``rxm_verify_rx`` / ``rxm_respond_rx`` /
-  ``pwr_mm_link_chg``;
+  ``pwr_mm_link_chg``, and the registered copy of ``pwr_link_ok`` equals it;
   ``txmm_hold_active`` and ``txmm_preempt_active`` equal their next values; no drop, done or
   statistics pulse and no register access is pending. The state kept while the clock stops is
   then a fixed point; ``txmm_hold_active`` and ``txmm_preempt_active`` hold their values for

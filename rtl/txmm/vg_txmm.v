@@ -159,8 +159,20 @@ module vg_txmm #(
   wire        vr_quiet;
   wire        rb_ack_w;
   wire        ev_abort;
-  // Link failure: the link is down, or it changed since the merge's previous edge.
-  wire        link_fail = !pwr_link_ok || pwr_mm_link_chg;
+  // Link failure: the link is down, it is in its first cycle up (the merge's copy of the level
+  // is still low), or it changed since the merge's previous edge. pwr's link-event register
+  // rises one edge after the level, so without the copy the first cycle up would restart
+  // verification and the event in the next cycle would restart it again.
+  reg         link_ok_d_q;
+  wire        link_fail = !pwr_link_ok || !link_ok_d_q || pwr_mm_link_chg;
+
+  always @(posedge clk_core or negedge dp_rst_core_n) begin
+    if (!dp_rst_core_n) begin
+      link_ok_d_q <= 1'b0;
+    end else begin
+      link_ok_d_q <= pwr_link_ok;
+    end
+  end
 
   vg_txmm_regs u_regs (
     .clk           (clk_core),
@@ -675,7 +687,8 @@ module vg_txmm #(
 
   assign idle_next = (&empty) && !out_v_q && !in_mpkt_q && !susp_q && vr_quiet &&
       !txq_exp_valid && !txq_pre_valid && !txfr_fc_valid &&
-      !rxm_verify_rx && !rxm_respond_rx && !pwr_mm_link_chg && !abort_q && !adisc_q &&
+      !rxm_verify_rx && !rxm_respond_rx && !pwr_mm_link_chg && (link_ok_d_q == pwr_link_ok) &&
+      !abort_q && !adisc_q &&
       (hold_act_d == txmm_hold_active) && (preempt_d == txmm_preempt_active) &&
       !txmm_exp_drop && !txmm_pre_drop && !txmm_exp_done && !txmm_pre_done && !txmm_st_valid &&
       !txmm_exp_start && !txmm_pre_start && !txmm_exp_ret && !txmm_pre_ret && (rdisc_q == 2'b00) &&
