@@ -137,7 +137,8 @@ out_blk         out  66     [1:0] reconstructed sync header (or 2'b11 by error i
                             [65:2] payload (scrambled, as on the line without FEC)
 out_idx         out  5      block index k (0..31) in its FEC block
 out_phase       out  7      arrival code of the block for the RX timestamp (below)
-fec_lock        out  1      registered FEC block lock
+fec_lock        out  1      registered FEC block lock as the PCS follows it: set only while
+                            the output blocks are those of the locked candidate (below)
 **events**
 ev_corr         out  1      one-cycle pulses (registered): a FEC block was corrected (a burst
                             found; also with bypass), while locked
@@ -180,9 +181,22 @@ zero) -> TEST (hunting: a syndrome of the current tag that is zero counts one go
 ``lock_n`` consecutive good blocks set ``fec_lock``; a non-zero syndrome clears the good count
 and sends a slip) -> LOCKED (each FEC block's search result of the current tag: uncorrectable
 counts one bad block, any other result clears the bad count; ``lock_m`` consecutive bad blocks
-clear ``fec_lock``, pulse ``ev_lock_loss`` and send a slip). While hunting the test is the
+clear the lock, pulse ``ev_lock_loss`` and send a slip). While hunting the test is the
 syndrome (available at S3), while locked the result of the search (X4, 21 cycles later);
 results with a stale tag are ignored.
+
+``fec_lock`` (the lock the PCS follows) covers only blocks of the locked candidate, for every
+``lock_n``. The output is 63 edges behind the aligner's input, so at the edge that sets the lock
+on a candidate's first good FEC block (``lock_n`` = 1) the output still carries the previous
+candidate: its word 16 onwards and words 0 to 6 of its next FEC block, about 24 words. The
+alignment tag therefore travels with each word through the delay buffer (control bit 7) to K1,
+and ``fec_lock`` rises at the lock edge if the word in K1 (which forms the next output block)
+has the locked tag, else at the first edge after which it has; it falls at the edge that
+clears the lock. The tag is one bit: at the lock edge K1 holds a word of the previous
+candidate (24 words before the locked one starts; a candidate lasts at least 33 + 7 words while
+hunting), never one of the candidate before that, whose tag equals the locked one. With
+``lock_n`` of 2 or more the output has reached the locked candidate at the lock edge and
+``fec_lock`` rises with the lock. ``ev_lock_loss`` pulses when ``fec_lock`` falls.
 
 Error trapping (``vg_fec_dec_trap``): a burst of length <= 11 starting at FEC bit n is the error
 polynomial e(x) = x^(2101-n) b(x), deg b <= 10, b10 the error at bit n, b0 at bit n + 10. Its

@@ -108,6 +108,9 @@ module vg_fec_dec (
     .res_off   (res_off)
   );
 
+  wire k1_valid;
+  wire k1_tag;
+
   vg_fec_dec_lock u_lock (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -121,6 +124,8 @@ module vg_fec_dec (
     .res_corr  (res_corr),
     .res_uncorr(res_uncorr),
     .res_tag   (res_tag),
+    .k1_valid  (k1_valid),
+    .k1_tag    (k1_tag),
     .fec_lock  (fec_lock),
     .slip      (slip),
     .ev_corr   (ev_corr),
@@ -137,6 +142,7 @@ module vg_fec_dec (
     .in_valid   (dw_valid),
     .in_word    (dw_word),
     .in_idx     (dw_idx),
+    .in_tag     (dw_tag),
     .res_valid  (res_valid),
     .res_corr   (res_corr),
     .res_uncorr (res_uncorr),
@@ -146,10 +152,9 @@ module vg_fec_dec (
     .out_valid  (out_valid),
     .out_blk    (out_blk),
     .out_idx    (out_idx),
-    .out_phase  (out_phase)
+    .out_phase  (out_phase),
+    .k1_valid   (k1_valid),
+    .k1_tag     (k1_tag)
   );
-
-  // The word's tag is used by the syndrome; the buffer needs none.
-  wire unused_dw_tag = &{1'b0, dw_tag};
 
 endmodule

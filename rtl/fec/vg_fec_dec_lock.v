@@ -7,8 +7,12 @@
 // slip. Locked: each block result (search done) that is uncorrectable counts one bad block,
 // any other clears the count; lock_m consecutive bad blocks clear fec_lock, pulse ev_loss and
 // send a slip. en low holds LOCK_INIT (not locked, counts zero). While locked the block
-// results also give the corrected / uncorrectable events.
-// Latency: fec_lock, slip and the events are registered one edge after syn_done / res_valid.
+// results also give the corrected / uncorrectable events. fec_lock, the lock that the PCS
+// follows, covers only blocks of the locked candidate: it rises once the lock is set and the
+// word in K1 (forming the next output block) carries the locked candidate's tag, so the blocks
+// of the previous candidate still in the 63-edge pipeline leave unlocked; it falls with the lock.
+// Latency: slip and the events are registered one edge after syn_done / res_valid; fec_lock
+// rises at that edge or with the first K1 word of the candidate, and falls at that edge.
 // Handshakes: slip is a one-cycle command to the aligner.
 module vg_fec_dec_lock (
   // Clock and datapath reset
@@ -27,6 +31,9 @@ module vg_fec_dec_lock (
   input  wire        res_corr,
   input  wire        res_uncorr,
   input  wire        res_tag,
+  // Word in the output stage K1 and its alignment tag
+  input  wire        k1_valid,
+  input  wire        k1_tag,
   // Lock state, slip command, events (one-cycle pulses)
   output wire        fec_lock,
   output wire        slip,
@@ -36,6 +43,7 @@ module vg_fec_dec_lock (
 );
 
   reg        lock_q;
+  reg        pcs_lock_q;  // lock_q, and the output has reached the locked candidate
   reg        tag_exp_q;
   reg  [7:0] good_q;
   reg  [7:0] bad_q;
@@ -89,9 +97,16 @@ module vg_fec_dec_lock (
     end
   end
 
+  // The candidate's tag (tag_exp_q) does not change while lock_next is high. At the lock edge
+  // the output stage holds words of the previous candidate (the pipeline is 63 edges long, a
+  // candidate lasts at least 33 + VG_FEC_SLIP_WORD words), never those of the one before it,
+  // whose tag equals the locked one.
+  wire pcs_lock_next = lock_next && (pcs_lock_q || (k1_valid && (k1_tag == tag_exp_q)));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_q      <= 1'b0;
+      pcs_lock_q  <= 1'b0;
       good_q      <= 8'd0;
       bad_q       <= 8'd0;
       slip_q      <= 1'b0;
@@ -100,12 +115,13 @@ module vg_fec_dec_lock (
       ev_loss_q   <= 1'b0;
     end else begin
       lock_q      <= lock_next;
+      pcs_lock_q  <= pcs_lock_next;
       good_q      <= good_next;
       bad_q       <= bad_next;
       slip_q      <= slip_next;
       ev_corr_q   <= res_ev && res_corr;
       ev_uncorr_q <= res_ev && res_uncorr;
-      ev_loss_q   <= lock_q && !lock_next;
+      ev_loss_q   <= pcs_lock_q && !pcs_lock_next;
     end
   end
 
@@ -120,7 +136,7 @@ module vg_fec_dec_lock (
     end
   end
 
-  assign fec_lock  = lock_q;
+  assign fec_lock  = pcs_lock_q;
   assign slip      = slip_q;
   assign ev_corr   = ev_corr_q;
   assign ev_uncorr = ev_uncorr_q;

@@ -24,6 +24,7 @@ module vg_fec_dec_out (
   input  wire        in_valid,
   input  wire [63:0] in_word,
   input  wire [ 5:0] in_idx,
+  input  wire        in_tag,
   // Block result of the search (X4)
   input  wire        res_valid,
   input  wire        res_corr,
@@ -35,7 +36,10 @@ module vg_fec_dec_out (
   output wire        out_valid,
   output wire [65:0] out_blk,
   output wire [ 4:0] out_idx,
-  output wire [ 6:0] out_phase
+  output wire [ 6:0] out_phase,
+  // Word in K1 (it forms the K2 block of the next edge) and its alignment tag
+  output wire        k1_valid,
+  output wire        k1_tag
 );
 
   `include "vg_fec_impl.vh"
@@ -56,7 +60,7 @@ module vg_fec_dec_out (
   generate
     if ((VG_FEC_BUF_LAT + 1 - (VG_FEC_WORDS - 1) <= VG_FEC_RES_LAT) ||
         (VG_FEC_BUF_LAT + 1 - (VG_FEC_WORDS - 1) > VG_FEC_RES_LAT + VG_FEC_WORDS - 1) ||
-        (VG_FEC_BUF_LAT >= DEPTH) || (CW != 7)) begin : g_check
+        (VG_FEC_BUF_LAT >= DEPTH) || (CW != 8)) begin : g_check
       vg_param_error_fec_buf_lat u_param_error ();
     end
   endgenerate
@@ -70,7 +74,7 @@ module vg_fec_dec_out (
   wire [AW-1:0] rp = wp_q + RD_OFS;
   wire [  63:0] k0_word;
   wire [CW-1:0] k0_ctrl;
-  wire [CW-1:0] wr_ctrl = {in_valid, in_idx};
+  wire [CW-1:0] wr_ctrl = {in_tag, in_valid, in_idx};
   reg           rd_fill_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -127,6 +131,7 @@ module vg_fec_dec_out (
   // K0 fields; entries not written since FEC went on are not valid (rd_fill_q low).
   wire        k0_valid = rd_fill_q && k0_ctrl[6];
   wire [ 5:0] k0_idx = k0_ctrl[5:0];
+  wire        k0_tag = k0_ctrl[7];
 
   // ---------------------------------------------------------------------------------------------
   // Block results: the pending one (last from the search) and the current one (taken with
@@ -207,6 +212,7 @@ module vg_fec_dec_out (
   reg         uncorr1_q;
   reg         errind1_q;
   reg  [ 5:0] off1_q;
+  reg         tag1_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -223,6 +229,7 @@ module vg_fec_dec_out (
       uncorr1_q <= sel_uncorr;
       errind1_q <= sel_errind;
       off1_q    <= sel_off;
+      tag1_q    <= k0_tag;
     end
   end
 
@@ -270,5 +277,7 @@ module vg_fec_dec_out (
   assign out_blk   = blk2_q;
   assign out_idx   = idx2_q;
   assign out_phase = phase2_q;
+  assign k1_valid  = v1_q;
+  assign k1_tag    = tag1_q;
 
 endmodule

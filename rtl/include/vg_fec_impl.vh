@@ -36,7 +36,7 @@ localparam [1:0]   VG_FEC_SH_INVALID  = 2'b11;
 localparam integer VG_FEC_BUF_AW      = 6;
 localparam integer VG_FEC_BUF_LAT     = 55;
 localparam integer VG_FEC_RES_LAT     = 23;
-localparam integer VG_FEC_BUF_CW      = 7;   // control: {valid, word index}
+localparam integer VG_FEC_BUF_CW      = 8;   // control: {tag, valid, word index}
 // RX timestamp arrival code: out_phase = b + k + VG_FEC_TS_OFS (k < 31), b (k = 31).
 localparam integer VG_FEC_TS_OFS      = 33;
 // Lock state machine register defaults (not confirmed against the standard).
