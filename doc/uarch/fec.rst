@@ -260,7 +260,9 @@ position in that word; the RX arrival is the R0 edge of the word holding the fir
   FEC, k with FEC (slot k, word k). The departure is the pop edge plus two PMA edges plus
   ``ptx_ts_phase`` UI, as without FEC; the time-stamp unit takes the slot as
   ``ptx_ts_phase / 2`` without FEC and ``ptx_ts_phase`` with FEC (``ptx_fec_en``), and the
-  one-step estimate adds k UI instead of 2k for the predicted slot k.
+  one-step estimate adds k UI instead of 2k for the predicted slot k, 65 UI instead of 66 for
+  each block it counts late, and 32 UI more for the late block that follows block 31 across
+  the parity word (time-stamp unit page, "TX egress estimate").
 * RX: with FEC on ``prx_sof_phase`` carries the decoder's arrival code
   ``out_phase`` = b + k + 33 for k = 0..30 and b for k = 31 (b the candidate's bit offset:
   FEC bit 0 is bit b of its PMA word). The arrival is then ``t_e - (64 x 72 + 33 -

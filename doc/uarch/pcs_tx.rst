@@ -239,7 +239,11 @@ P0 and P1 are the two register stages from the FIFO output register to the line.
   frame (entry bit 66 low, or no block yet) and ``rd_level`` is below
   ``VG_PTX_LOW_MARK = 3``, insert an idle block (type 0x1e, eight /I/ codes) without popping,
   count it (``PTX_IDLE_INSERTS``) and increment the 8-bit insertion count; while no FIFO block
-  has been read since reset the inserted block is LBLOCK_T instead and is not counted. Else, if
+  has been read since reset the inserted block is LBLOCK_T instead and is not counted, and the
+  first block is read only in slot 0 (LBLOCK_T in the slots before it, whatever the level), so
+  that the block with push index i after a datapath reset leaves in slot i mod 32 until the
+  first idle insertion: the time-stamp unit's phase prediction is exact from the first
+  timestamped frame on (time-stamp unit page, "TX egress estimate"). Else, if
   the FIFO is empty inside a frame, send the error block EBLOCK_T and count an underflow
   (``PTX_UNDERFLOWS``, interrupt PCS_TX_UFLOW); the in-frame state stays set, so every empty
   slot until the frame's /T/ gives an error block. Else pop the FIFO head. A popped marked

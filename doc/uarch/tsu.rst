@@ -150,20 +150,20 @@ reset to zero by ``rst_core_n`` only. The increment is ``TSU_INCR`` (8 bits of n
 value 0x028F5C29 is 2.56 ns within 2^-24 ns.
 
 Every cycle the clock adds the increment. To fit one 2.56 ns period the carry chain is cut by
-precomputation: a registered adder constant ``A`` (the increment's nanoseconds, plus the
-signed offset in the cycle of a step) is expanded one cycle ahead into eight registered 33-bit
-two's-complement constants ``A + c + j 10^9`` (c = 0, 1; j = -1, 0, +1, and -2 for a step);
-the clock stage adds each to the nanoseconds in parallel with the 32-bit fraction add, then the
+precomputation: a registered adder constant ``A`` (the increment's nanoseconds, plus the signed
+offset in the cycle of a step) is expanded one cycle ahead into eight registered 33-bit
+two's-complement constants ``A + c + j 10^9`` (c = 0, 1; j = -1, 0, +1, and -2 for a step); the
+clock stage adds each to the nanoseconds in parallel with the 32-bit fraction add, then the
 fraction carry selects the ``+1`` set and the signs (bit 32) select one result (carry into
 seconds, none, borrow from seconds; two carries only in a step). With both nanosecond values
 below 10^9 the raw sum ``ns + A + c`` of a step lies in [-(10^9 - 1), 2 10^9 + 255], so its
-candidate ``raw - 2 10^9`` reaches -3 10^9: 33 bits hold every candidate's sign. The seconds use four parallel 48-bit adds with
-registered constants (-1, 0, +1 in normal counting; the offset seconds minus one, plus zero,
-one or two in a step cycle). No select precedes an adder: the stage depth is one 48-bit add
-and the selects (fraction carry, three sign levels, the set). Selecting the constant by the
-fraction carry before the nanosecond add, and the seconds constant before the seconds add,
-put three adds in series (fraction, nanoseconds, seconds), a path at -9 ps in the gateway
-synthesis at the slow corner.
+candidate ``raw - 2 10^9`` reaches -3 10^9: 33 bits hold every candidate's sign. The seconds use
+four parallel 48-bit adds with registered constants (-1, 0, +1 in normal counting; the offset
+seconds minus one, plus zero, one or two in a step cycle). No select precedes an adder: the
+stage depth is one 48-bit add and the selects (fraction carry, three sign levels, the set).
+Selecting the constant by the fraction carry before the nanosecond add, and the seconds constant
+before the seconds add, put three adds in series (fraction, nanoseconds, seconds), a path at -9
+ps in the gateway synthesis at the slow corner.
 
 * Set (``TSU_CMD.SET``): in the third cycle after the write's request the time becomes
   ``TSU_SET_*`` with fraction zero and ``tsu_time_step`` is high in that cycle.
@@ -245,8 +245,16 @@ uses the inputs of cycle ``t - 6`` for the output register loaded at the edge th
 cycle t, so the word in the PTP stage in cycle t had ``L + 3 + c`` enables to go in cycle
 ``t - 6``, c the number of cycles among ``t - 6 .. t - 1`` with ``ptx_col_en`` high; hence
 ``n = ptx_fifo_level + L + 2 + c``. Adding c to both n and k adds exactly ``c T_b`` to the
-formula (n + c stays below 32), so the pipeline computes with c = 0 and adds ``c T_b`` where
-each enable becomes known. The two latest enables (cycles t-2 and t-1) are known only in the
+formula through the gearbox (n + c stays below 32; when k + c passes 31 the slot-32 edge adds
+64 UI and the slot wraps by -64 UI), so the pipeline computes with c = 0 and adds ``c T_b``
+where each enable becomes known. With BASE-R FEC the k term is k UI: a late block adds 65 UI,
+and the one late block that moves the slot from 31 to 0 adds 32 UI more (the slot-32 edge,
++64 UI, against the wrap, -32 UI: the parity word). The pipeline registers, with the sample,
+the number ``32 - k0`` of late blocks to that crossing (only k0 >= 26 can cross, c being at
+most 6) and adds the 32 UI with the block that reaches it: with the c1 blocks in E4, and
+through the step delays of E5 and E6, which are chosen from registered bits (the crossing at
+the first or second block of the stage, decided a cycle earlier) among constants, so the
+late enables still only select. The two latest enables (cycles t-2 and t-1) are known only in the
 cycle of their stage: each stage forms its sum with and without one block time and the live
 enable only selects (``vg_tsu_tnorm``), so no adder lies on the path from ``ptx_col_en``.
 
@@ -259,7 +267,8 @@ E2 (t-5)    ``s32 = k0 < n0``, UI count ``X = {n0 + s32 + 2, k0, 0} + cut + edge
             (32 and 32 at 25G, 64 and 64 at 10G)
 E3 (t-4)    ``Y = X x UI`` and ``H x T_c/2`` (shift-add constant multiplies), ``G =
             TSU_EGRESS_LAT - H x T_c/2``
-E4 (t-3)    ``d = Y`` (x 2.5 at 10G) ``+ G + c1 T_b``, c1 = enables in t-6 .. t-4 (registered)
+E4 (t-3)    ``d = Y`` (x 2.5 at 10G) ``+ G + c1 T_b``, c1 = enables in t-6 .. t-4 (registered);
+            with FEC ``T_b`` = 65 UI, plus 32 UI when c1 reaches the crossing
 E5 (t-2)    ``r = ns.fns + d + c2 T_b``, c2 = enables in t-3 (registered) and t-2 (live, select);
             seconds +1 and -1 in parallel
 E6 (t-1)    ``r + c3 T_b`` and its ``-10^9`` and ``+10^9`` forms in parallel, both with and
@@ -270,9 +279,13 @@ Gearbox phase prediction: k of a future block is not known from the level. The u
 FIFO pushes (5-bit push count: every ``ptx_col_en`` cycle after the first two after the
 datapath reset) and keeps ``k_base = k - push index`` (mod 32) of the last marked block whose
 phase record has returned; the block with push index i is then predicted at slot
-``k_base + i`` (mod 32). Before the first record ``k_base`` is 0. An idle block inserted by
-the PMA side after that record moves every later block by one slot: the prediction is then 2 UI
-early per insertion (the s32 term keeps the lattice), until the next record.
+``k_base + i`` (mod 32). The datapath reset sets ``k_base`` to 0, which is exact: pcs_tx
+reads the first block written after the datapath reset in slot 0 (PCS transmit page, P0
+read decision), so block i leaves in slot i mod 32 until the PMA side inserts an idle, and the
+one-step times before the first record are as good as those after it. An idle block inserted
+by the PMA side after the reset or after a record moves every later block by one slot: the
+prediction is then 2 UI (1 UI with FEC) early per insertion (the s32 term keeps the lattice),
+until the next record.
 
 The estimate does not see idle blocks that the PMA side will insert after the cut; each
 moves the block one ``T_b`` later than predicted. The PMA side inserts only between frames
@@ -422,8 +435,9 @@ timestamp           terms                                                      b
 TX two-step         pop edge seen in ``clk_core``: +-``T_c/2``                 +-0.5 ``T_c``
 TX one-step, 25G    free cut +-``T_p/2`` (+-``T_p`` at k = n), plus an idle    +-0.5 ``T_c``
                     inserted after the estimate (+``T_b``), 2 UI per idle      (+-1 at k = n)
-                    since the last record
-TX one-step, 10G    last pop seen in ``clk_core``: +-``T_c/2``                 +-0.5 ``T_c``
+                    since the last record (or the reset; 1 UI with FEC)
+TX one-step, 10G    last pop seen in ``clk_core``: +-``T_c/2``, with or        +-0.5 ``T_c``
+                    without FEC, from the first frame after a datapath reset
 RX                  start step seen in ``clk_core``: +-``T_c/2``               +-0.5 ``T_c``
 ==================  ========================================================  =================
 

@@ -16,6 +16,13 @@ localparam [47:0]  VG_TSU_MS_NF      = 48'hffff_ffff_ffff - 48'd65_536_000_000_0
 localparam [39:0]  VG_TSU_TC_Q16     = 40'd167_772;
 localparam [39:0]  VG_TSU_TB25_Q16   = 40'd167_772;
 localparam [39:0]  VG_TSU_TB10_Q16   = 40'd419_430;
+// With BASE-R FEC the blocks of one FEC block are 65 UI apart and block 0 comes 97 UI after
+// block 31 (the parity word): 65 UI and the extra 32 UI, at 25G (2.56 x 65/66 ns, 2.56 x
+// 32/66 ns) and at 10G (2.5 times each), rounded.
+localparam [39:0]  VG_TSU_TB25F_Q16  = 40'd165_230;
+localparam [39:0]  VG_TSU_TB10F_Q16  = 40'd413_075;
+localparam [39:0]  VG_TSU_FB25_Q16   = 40'd81_344;
+localparam [39:0]  VG_TSU_FB10_Q16   = 40'd203_360;
 // Unit interval at 25G, 2.56/66 ns, in 2^-24 ns (650752.62 rounded); 10G is 2.5 times it.
 localparam [19:0]  VG_TSU_UI25_Q24   = 20'd650_753;
 // Half a core cycle, 1.28 ns, in 2^-24 ns (21474836.48 rounded).

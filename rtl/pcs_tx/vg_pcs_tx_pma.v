@@ -4,8 +4,9 @@
 // block slot: when the last block taken from the FIFO left no frame open and the FIFO level is
 // below VG_PTX_LOW_MARK, an idle block is inserted without a pop (LBLOCK_T instead while no
 // block has been read since reset); when the FIFO is empty inside a frame the error block is
-// sent (underflow); otherwise the FIFO head is popped. Inserted idles and underflows give
-// one-cycle event pulses; inserted idles also advance an 8-bit count, exported Gray coded. A
+// sent (underflow); otherwise the FIFO head is popped. The first block after reset is popped
+// in slot 0 (LBLOCK_T until then). Inserted idles and underflows give one-cycle event pulses;
+// inserted idles also advance an 8-bit count, exported Gray coded. A
 // popped marked block gives a timestamp record {number, depth, idles, phase} and steps the
 // marked-pop count (Gray coded, registered at the popping edge: the core times the step). The
 // record phase is the bit position of the block's first bit in its PMA word: 2k through the
@@ -64,9 +65,13 @@ module vg_pcs_tx_pma (
 
   wire                     slot_blk = (slot_q != VG_PCS_SLOT_LAST);
   wire                     low = (fifo_level < LOW_MARK);
+  // The first block after reset is read in slot 0, so that block i written after the datapath
+  // reset leaves in slot i mod 32 until an idle is inserted (the time-stamp unit's phase
+  // prediction starts from that without a record).
+  wire                     wait_slot0 = !started_q && (slot_q != {VG_PCS_SLOT_W{1'b0}});
   // Exactly one of insert, uflow and pop in a block slot. pop implies a stored word: outside a
   // frame the level is at least the low mark, inside a frame the FIFO is not empty.
-  wire                     insert = slot_blk && !in_frame_q && low;
+  wire                     insert = slot_blk && !in_frame_q && (low || wait_slot0);
   wire                     uflow = slot_blk && in_frame_q && fifo_empty;
   wire                     pop = slot_blk && !insert && !uflow;
   wire                     count_ins = insert && started_q;

@@ -75,25 +75,28 @@ module vg_tsu_cap (
   vg_tsu_tnorm #(
     .TW(1)
   ) u_norm (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .v_in   (take),
-    .tag_in (1'b0),
-    .sec_in (time_sec),
-    .ns_in  (time_ns),
-    .fns_in (time_fns),
-    .d_in   (d_w),
-    .a_in   (40'd0),
-    .a_ms_in(VG_TSU_MS_NF),
-    .a_ps_in(VG_TSU_S_NF),
-    .a2_reg (1'b0),
-    .a2_sel (1'b0),
-    .a3_sel (1'b0),
-    .v_out  (v_out),
-    .tag_out(tag_unused),
-    .sec_out(cap_sec),
-    .ns_out (cap_ns),
-    .fns_out(fns_unused)
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .v_in    (take),
+    .tag_in  (1'b0),
+    .sec_in  (time_sec),
+    .ns_in   (time_ns),
+    .fns_in  (time_fns),
+    .d_in    (d_w),
+    .a2r_in  (40'd0),
+    .a2s_in  (40'd0),
+    .a2rs_in (40'd0),
+    .a3_in   (40'd0),
+    .a3_ms_in(VG_TSU_MS_NF),
+    .a3_ps_in(VG_TSU_S_NF),
+    .a2_reg  (1'b0),
+    .a2_sel  (1'b0),
+    .a3_sel  (1'b0),
+    .v_out   (v_out),
+    .tag_out (tag_unused),
+    .sec_out (cap_sec),
+    .ns_out  (cap_ns),
+    .fns_out (fns_unused)
   );
 
   // The first stage's valid, for the busy term.

@@ -163,25 +163,28 @@ module vg_tsu_rxts (
   vg_tsu_tnorm #(
     .TW(1)
   ) u_norm (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .v_in   (v2_q),
-    .tag_in (1'b0),
-    .sec_in (sec2_q),
-    .ns_in  (ns2_q),
-    .fns_in (fns2_q),
-    .d_in   (d2_q),
-    .a_in   (40'd0),
-    .a_ms_in(VG_TSU_MS_NF),
-    .a_ps_in(VG_TSU_S_NF),
-    .a2_reg (1'b0),
-    .a2_sel (1'b0),
-    .a3_sel (1'b0),
-    .v_out  (v_res),
-    .tag_out(tag_unused),
-    .sec_out(res_sec),
-    .ns_out (res_ns),
-    .fns_out(res_fns)
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .v_in    (v2_q),
+    .tag_in  (1'b0),
+    .sec_in  (sec2_q),
+    .ns_in   (ns2_q),
+    .fns_in  (fns2_q),
+    .d_in    (d2_q),
+    .a2r_in  (40'd0),
+    .a2s_in  (40'd0),
+    .a2rs_in (40'd0),
+    .a3_in   (40'd0),
+    .a3_ms_in(VG_TSU_MS_NF),
+    .a3_ps_in(VG_TSU_S_NF),
+    .a2_reg  (1'b0),
+    .a2_sel  (1'b0),
+    .a3_sel  (1'b0),
+    .v_out   (v_res),
+    .tag_out (tag_unused),
+    .sec_out (res_sec),
+    .ns_out  (res_ns),
+    .fns_out (res_fns)
   );
 
   reg [79:0] exp_q;

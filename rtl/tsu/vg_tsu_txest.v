@@ -7,9 +7,10 @@
 // enables of those six cycles as block times in the cycle each is known. The push count
 // counts FIFO writes (ptx_col_en cycles once the two encoder stages hold a word after the
 // datapath reset); k_base = slot - push index of the last marked block whose phase record
-// has returned. At 10G the level is referenced to the last pop it shows: a pop appears as a
-// level that is lower than the last one plus the last push, and its age in cycles sets the
-// time offset (H = 2 age + 7 half cycles); at 25G the level is taken as a free sample (H = 6).
+// has returned, 0 after the datapath reset (pcs_tx reads the first block in slot 0). At 10G
+// the level is referenced to the last pop it shows: a pop appears as a level that is lower
+// than the last one plus the last push, and its age in cycles sets the time offset (H = 2 age
+// + 7 half cycles); at 25G the level is taken as a free sample (H = 6).
 // Latency: the output register loaded at the edge that starts cycle t describes the word in
 // the PTP stage in cycle t, from the inputs of cycle t - 6.
 // Handshakes: rec_upd is a one-cycle pulse with rec_k and rec_pidx.
