@@ -334,6 +334,20 @@ coverage of all top-level runs counts, not one test's.
        passes afterwards.
      - ``cg_reset.x_kind_traffic``
      - none
+   * - reset values from random initial state
+     - ``reset_values`` (gateway), ``sensor_reset_values`` (sensor port); seeds 1 to 4
+     - After power-on from random initial state, SerDes silent, 2000 core cycles after the
+       resets: every register with a reset value in the register map and the psfp unit
+       page's register map (a table of address, reset value and compared bits typed from
+       their reset columns; ``GCL_STATUS`` 0, ``PSG_STATUS`` 0x00000003 for every gate, the
+       operational, ConfigChangeTime and read-back registers, the page counts from the page
+       information registers) read and compared. Not compared: registers whose reset column
+       is "-", the counters of line events a silent line may give (``PRX_ERR_BLOCKS``,
+       ``PRX_INVALID_SH``, ``PTX_IDLE_INSERTS``, ``RA_IDLE_DEL``, ``RA_IDLE_INS``,
+       ``RA_SEQ_DEL``), the link-change causes of ``IRQ_CAUSE``, the statistics counters (no
+       reset).
+     - none
+     - ``reset_values_checked`` (no target)
    * - 10G main path
      - ``loopback_10g``, ``loopback_10g_ppm``, ``sensor_loopback_10g``, ``dw64_loopback_10g``
      - Host TX to queues, selector, merge, framer, PCS TX, SerDes loopback (random bit
@@ -760,6 +774,18 @@ Checkers common to these tests:
        on the merge with the link-failure restart).
      - none
      - none
+   * - verify restart after a link return and a soft reset
+     - ``preempt_verify_ret_10g`` (gateway at 10G), ``sensor_preempt_verify_ret_10g`` (sensor
+       port); seeds 1 and 2
+     - A link partner that never answers; ``TXMM_MS_CYCLES`` 2000, ``TXMM_VERIFY_TIME`` 1,
+       ``TXMM_VERIFY_LIMIT`` 3, ``MERGE_EN``. After setting ``MERGE_EN`` and after each of six
+       events in a shuffled order (signal detect low for 0.3 to 6 us, twice; receive bit
+       errors at a rate of 0.3 for 3 us, twice; ``MAC_CTRL.SOFT_RST`` for 300 ns with
+       ``MERGE_EN`` kept, twice): exactly three verify mPackets, one verify time (5.12 us)
+       apart within 0.5 us, the first within one verify time of the link being seen up,
+       VERIFYING before the third one's wait ends, FAILED 5 us after, no fourth.
+     - none
+     - ``verify_ret_rounds`` (no target)
    * - receive side: reassembly and error discard
      - ``preempt_rx_errors_25g`` (gateway at 25G, link partner), seeds 1 and 2;
        ``sensor_preempt_rx_errors_10g`` (sensor port at 10G, the same cases with
@@ -1328,6 +1354,18 @@ timestamps:
        with ``NEG`` set.
      - none
      - ``ptp_clock_cycles_compared`` (no target)
+   * - PTP clock steps
+     - ``ptp_step_25g`` (gateway), ``sensor_ptp_step_10g`` (sensor port); seed 1
+     - Steps against the PTP clock model (the time bus compared on every cycle), for the
+       increments 2.56, 0.0625 and 255.99 ns: both signs, offset nanoseconds 0, 1,
+       147,483,648, 500,000,000 and 999,999,999, offset seconds 0, 1 and 2^48 - 1, the clock
+       just after the start, in the middle and just before the end of a second when the step
+       takes effect (the test fails unless both ends were reached for both signs); seconds at
+       both ends of the 48-bit range; sets to 0 and 999,999,999 ns; two negative steps with a
+       borrow larger than the increment (from 401.000000004 s by -2.5 s, from 404.074 s by
+       -0.466075062 s); 40 random steps from random times.
+     - none
+     - ``ptp_steps_checked`` (no target)
    * - two-step completions and overflow
      - ``ptp_cpl_25g`` (gateway, seeds 1, 2), ``sensor_ptp_cpl_10g`` (sensor port, seed 1)
      - Phase 1: frames loaded with ``TX_EN`` low, then sent at line rate, two thirds with a
@@ -2472,6 +2510,15 @@ or miscorrected, and the design must do the same.
        1 and ``IRQ_CAUSE.FEC_LOCK_LOSS`` set within 10 us, the link returns with FEC lock, and
        30 frames sent after the recovery all arrive (frames around the slip are not checked).
      - ``fec_link_up_us``. No target.
+   * - FEC lock with ``N_GOOD`` 1
+     - ``fec_lock_ngood1_25g`` (gateway at 25G, 12 slips), ``sensor_fec_lock_ngood1_10g``
+       (sensor port at 10G, 6 slips); seed 1
+     - ``PRX_FEC_LOCK`` 0x0801 written with FEC on under ``MAC_CTRL.SOFT_RST``; the FEC lock
+       from the power-on boundary and after each slip of the receive stream (new SerDes bit
+       offset): FEC block lock, the link up, 30 frames intact through the loopback; the FEC
+       decoder's bound checker (``vg_fec_dec_sva``) requires every block handed to the PCS in
+       lock to follow the block before it in FEC block order.
+     - ``fec_ngood1_locks``. No target.
    * - reset under traffic with FEC
      - ``fec_reset_25g``, seeds 1, 2
      - ``MAC_CTRL.SOFT_RST`` under traffic and bursts: ``PRX_FEC_CORRECTED`` nonzero before and
@@ -3093,6 +3140,12 @@ with the resolved fates, and interrupt causes 23 and 24 with the model's events.
      - Soft reset and external resets under traffic: tables and ``PSFP_CTRL`` kept through the
        soft reset and back to reset values after the external resets, blocked and
        MarkAllFramesRed states and counters cleared, traffic after each.
+   * - ``psfp_gate_reset_25g``, ``psfp_sensor_gate_reset_10g`` (seeds 1, 2)
+     - Soft reset with a two-entry stream gate list running and ``CLOSED_INV_RX`` set:
+       afterwards ``PSG_STATUS`` 0x00000003 (list stopped, closed states, operational and
+       pending flags clear, the administrative state open), ``PSG_OPER_*`` zero, ``PSG_CTRL``
+       and ``PSG_ADMIN_*`` kept, and ten frames of the stream, half in the old list's closed
+       intervals, all pass.
 
 Not checked: the preemptable context (no test sends preemptable frames), frames abandoned by a
 ``sof`` without ``eof``, a time step with a list running, the restart of a list by
