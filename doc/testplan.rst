@@ -1411,7 +1411,7 @@ timestamps:
        ``onestep_origin_frames``, ``onestep_rollover_updates`` (no target)
    * - one-step after a datapath reset
      - ``ptp_onestep_reset_10g`` (gateway), ``sensor_ptp_onestep_reset_10g`` (sensor port),
-       10G; seed 1
+       10G; seeds 1, 2
      - The first timestamped frame after power-on, ``MAC_CTRL.SOFT_RST`` and each external
        reset alone (``rst_tx_pma_n``, ``rst_rx_pma_n``, ``rst_host_n``; three times each,
        shuffled) is a one-step Sync with the origin or the transparent command, or a two-step

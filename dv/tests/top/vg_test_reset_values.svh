@@ -13,7 +13,7 @@
 // RXC_PAGE_INFO, whose page octets times pages must be the buffer size of CONFIG.
 // Not compared: registers whose reset column is "-" (status that follows the line or the
 // clock: LINK_STATUS, PWR_CG_STATUS, PTX_STATUS, PRX_STATUS, PRX_FEC_STATUS, RA_STATUS,
-// TXQ_TX_SPACE, TSEL_STATUS, GCL_RD_*, TXMM_STATUS, TSU_TIME_*, the write commands SID_WR,
+// TXQ_TX_SPACE, TSEL_STATUS, TXMM_STATUS, TSU_TIME_NS, the write commands SID_WR,
 // FLT_WR, MTR_WR, FLT_RD, MTR_RD that the psfp page gives no read value, and the statistics
 // counters, whose RAMs have no reset); the counters of line events that a silent line may
 // give (PRX_ERR_BLOCKS, PRX_INVALID_SH, PTX_IDLE_INSERTS, RA_IDLE_DEL, RA_IDLE_INS,
@@ -139,6 +139,9 @@ class vg_test_reset_values extends vg_test_base;
     r("GCL_ACC_GATES", 16'h5074, 32'h0);
     r("GCL_ACC_INTERVAL", 16'h5078, 32'h0);
     r("GCL_ACC_CMD", 16'h507c, 32'h0);
+    r("GCL_RD_GATES", 16'h5080, 32'h0);
+    r("GCL_RD_INTERVAL", 16'h5084, 32'h0);
+    r("GCL_RD_END", 16'h5088, 32'h0);
     for (int s = 0; s < ns; s++) begin
       bit [15:0] b = 16'h5100 + 16'(32 * s);
       r($sformatf("CBS_CTRL%0d", s), b, 32'h0);
@@ -188,6 +191,10 @@ class vg_test_reset_values extends vg_test_base;
     r("TSU_CTRL", 16'ha000, 32'h0);
     r("TSU_STATUS", 16'ha004, 32'h0);
     r("TSU_CMD", 16'ha008, 32'h0);
+    // The latched time registers before any TSU_TIME_NS read (this table does not read it).
+    r("TSU_TIME_SEC_LO", 16'ha014, 32'h0);
+    r("TSU_TIME_SEC_HI", 16'ha018, 32'h0);
+    r("TSU_TIME_FRAC", 16'ha01c, 32'h0);
     r("TSU_INCR", 16'ha020, 32'h028f_5c29);
     r("TSU_SET_NS", 16'ha030, 32'h0);
     r("TSU_SET_SEC_LO", 16'ha034, 32'h0);
