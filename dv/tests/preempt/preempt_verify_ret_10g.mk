@@ -7,4 +7,4 @@ preempt_verify_ret_10g_FILES    = $(PRE_TB_FILES)
 preempt_verify_ret_10g_ARGS     = $(PRE_TB_ARGS) -GCFG=0
 preempt_verify_ret_10g_PLUSARGS = +TEST=preempt_verify_ret_10g
 preempt_verify_ret_10g_SEEDS    = 1 2
-preempt_verify_ret_10g_COST     = 10
+preempt_verify_ret_10g_COST     = 13

@@ -6,4 +6,4 @@ sensor_preempt_verify_ret_10g_FILES    = $(PRE_TB_FILES)
 sensor_preempt_verify_ret_10g_ARGS     = $(PRE_TB_ARGS) -GCFG=1
 sensor_preempt_verify_ret_10g_PLUSARGS = +TEST=preempt_verify_ret_10g
 sensor_preempt_verify_ret_10g_SEEDS    = 1 2
-sensor_preempt_verify_ret_10g_COST     = 10
+sensor_preempt_verify_ret_10g_COST     = 12

@@ -7,4 +7,4 @@ psfp_gate_reset_25g_FILES    = $(PSFP_TB_FILES)
 psfp_gate_reset_25g_ARGS     = $(PSFP_TB_ARGS) -GCFG=0
 psfp_gate_reset_25g_PLUSARGS = +TEST=psfp_gate_reset_25g
 psfp_gate_reset_25g_SEEDS    = 1 2
-psfp_gate_reset_25g_COST     = 15
+psfp_gate_reset_25g_COST     = 13

@@ -6,4 +6,4 @@ psfp_sensor_gate_reset_10g_FILES    = $(PSFP_TB_FILES)
 psfp_sensor_gate_reset_10g_ARGS     = $(PSFP_TB_ARGS) -GCFG=1
 psfp_sensor_gate_reset_10g_PLUSARGS = +TEST=psfp_sensor_gate_reset_10g +SPEED_10G
 psfp_sensor_gate_reset_10g_SEEDS    = 1 2
-psfp_sensor_gate_reset_10g_COST     = 8
+psfp_sensor_gate_reset_10g_COST     = 9

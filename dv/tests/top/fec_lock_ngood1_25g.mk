@@ -6,4 +6,4 @@ fec_lock_ngood1_25g_FILES    = $(VG_TOP_TB_FILES)
 fec_lock_ngood1_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 fec_lock_ngood1_25g_PLUSARGS = +TEST=fec_lock_ngood1_25g
 fec_lock_ngood1_25g_SEEDS    = 1
-fec_lock_ngood1_25g_COST     = 120
+fec_lock_ngood1_25g_COST     = 153

@@ -6,4 +6,4 @@ ptp_onestep_fec_25g_FILES    = $(VG_TOP_TB_FILES)
 ptp_onestep_fec_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 ptp_onestep_fec_25g_PLUSARGS = +TEST=ptp_onestep_fec_25g
 ptp_onestep_fec_25g_SEEDS    = 1
-ptp_onestep_fec_25g_COST     = 25
+ptp_onestep_fec_25g_COST     = 23

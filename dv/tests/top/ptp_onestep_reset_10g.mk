@@ -7,4 +7,4 @@ ptp_onestep_reset_10g_FILES    = $(VG_TOP_TB_FILES)
 ptp_onestep_reset_10g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 ptp_onestep_reset_10g_PLUSARGS = +TEST=ptp_onestep_reset_10g
 ptp_onestep_reset_10g_SEEDS    = 1 2
-ptp_onestep_reset_10g_COST     = 10
+ptp_onestep_reset_10g_COST     = 14

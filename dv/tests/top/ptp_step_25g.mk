@@ -6,4 +6,4 @@ ptp_step_25g_FILES    = $(VG_TOP_TB_FILES)
 ptp_step_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 ptp_step_25g_PLUSARGS = +TEST=ptp_step_25g
 ptp_step_25g_SEEDS    = 1
-ptp_step_25g_COST     = 10
+ptp_step_25g_COST     = 11

@@ -7,4 +7,4 @@ sensor_fec_lock_ngood1_10g_FILES    = $(VG_TOP_TB_FILES)
 sensor_fec_lock_ngood1_10g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=1
 sensor_fec_lock_ngood1_10g_PLUSARGS = +TEST=fec_lock_ngood1_10g
 sensor_fec_lock_ngood1_10g_SEEDS    = 1
-sensor_fec_lock_ngood1_10g_COST     = 60
+sensor_fec_lock_ngood1_10g_COST     = 96

@@ -6,4 +6,4 @@ sensor_ptp_onestep_fec_10g_FILES    = $(VG_TOP_TB_FILES)
 sensor_ptp_onestep_fec_10g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=1
 sensor_ptp_onestep_fec_10g_PLUSARGS = +TEST=ptp_onestep_fec_10g
 sensor_ptp_onestep_fec_10g_SEEDS    = 1
-sensor_ptp_onestep_fec_10g_COST     = 25
+sensor_ptp_onestep_fec_10g_COST     = 30

@@ -5,4 +5,4 @@ sensor_reset_values_FILES    = $(VG_TOP_TB_FILES)
 sensor_reset_values_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=1
 sensor_reset_values_PLUSARGS = +TEST=reset_values
 sensor_reset_values_SEEDS    = 1 2 3 4
-sensor_reset_values_COST     = 2
+sensor_reset_values_COST     = 1
