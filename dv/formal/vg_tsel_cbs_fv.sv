@@ -23,6 +23,10 @@
 //   min(credit + idleSlope, hiCredit);
 // a_recover: with no charge, the gate open, c not waiting and a negative credit, it becomes
 //   min(credit + idleSlope, 0);
+// in a_wait_rise and a_recover a credit below -loCredit becomes -loCredit exactly (the clamp of
+//   a rewritten loCredit, page "Bounds rewritten"), as in the concurrent twins; with the
+//   registers constant here a_range keeps the credit at or above -loCredit, so that case is
+//   unreachable in these proofs and is exercised only in simulation;
 // a_word: with a word charged and no overhead pending, it becomes
 //   max(credit - sendSlope, -loCredit);
 // a_credit_ok: credit_ok[c] is 0 exactly while an enabled shaper of c has a negative credit.
@@ -233,8 +237,8 @@ module vg_tsel_cbs_fv #(
       c_recover   <= en && !charged && gate_c && !wait_c && cr < 0;
       c_word      <= en && word_q && !eop_qq;
       cr_q        <= cr;
-      exp_rise    <= (up > hi) ? hi : up;
-      exp_recover <= (up > 0) ? '0 : up;
+      exp_rise    <= (cr < lo) ? lo : (up > hi) ? hi : up;
+      exp_recover <= (cr < lo) ? lo : (up > 0) ? '0 : up;
       exp_word    <= (dn < lo) ? lo : dn;
     end
 

@@ -21,6 +21,9 @@
 // - a_zero: no charge, gate open, c not waiting, credit not negative: 0;
 // - a_wait_rise: no charge, gate open, c waiting: min(credit + idleSlope, hiCredit);
 // - a_recover: no charge, gate open, c not waiting, credit negative: min(credit + idleSlope, 0);
+// - in a_wait_rise and a_recover, a credit below -loCredit (left there by a loCredit rewritten
+//   while the gate was closed: page, "Bounds rewritten") becomes exactly -loCredit instead, the
+//   accrual of that cycle not applied; no other result is allowed for it;
 // - a_word: a word charge and no overhead pending: max(credit - sendSlope, -loCredit).
 // The page registers the word handshake once; the conditions are therefore required to hold
 // over the three cycles before the update looked at, so one or two input stages are allowed.
@@ -197,6 +200,13 @@ module vg_tsel_cbs_sva #(
       rise_hi = lmin(old_hi + idle_f, hi_f) >>> 8;
       rec_lo = lmin(old_lo + idle_f, 0) >>> 8;
       rec_hi = lmin(old_hi + idle_f, 0) >>> 8;
+      // Below -loCredit (only after a loCredit rewrite): the clamp to -loCredit, exactly.
+      if (cr_q < lo_lim) begin
+        rise_lo = longint'(lo_lim);
+        rise_hi = longint'(lo_lim);
+        rec_lo  = longint'(lo_lim);
+        rec_hi  = longint'(lo_lim);
+      end
       word_lo = lmax(old_lo - send_f, lo_f) >>> 8;
       word_hi = lmax(old_hi - send_f, lo_f) >>> 8;
     end
@@ -208,8 +218,8 @@ module vg_tsel_cbs_sva #(
     a_freeze :
     assert property (@(posedge clk) disable iff (!rst_n) stable && !charged_p && !gate_h[0] |->
                      cr == cr_q)
-    else $error("vg_tsel_cbs_sva: shaper %0d credit %0d -> %0d, gate closed, no charge", s, cr_q,
-                cr);
+    else
+      $error("vg_tsel_cbs_sva: shaper %0d credit %0d -> %0d, gate closed, no charge", s, cr_q, cr);
 
     a_zero :
     assert property (@(posedge clk) disable iff (!rst_n) stable && !charged_p && gate_h[0] &&
@@ -220,23 +230,41 @@ module vg_tsel_cbs_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) stable && !charged_p && gate_h[0] &&
                      wait_h[0] |-> cr_l >= rise_lo && cr_l <= rise_hi)
     else
-      $error("vg_tsel_cbs_sva: shaper %0d credit %0d -> %0d, waiting: expected %0d .. %0d", s,
-             cr_q, cr, rise_lo, rise_hi);
+      $error(
+          "vg_tsel_cbs_sva: shaper %0d credit %0d -> %0d, waiting: expected %0d .. %0d",
+          s,
+          cr_q,
+          cr,
+          rise_lo,
+          rise_hi
+      );
 
     a_recover :
     assert property (@(posedge clk) disable iff (!rst_n) stable && !charged_p && gate_h[0] &&
                      !wait_h[0] && cr_q < 0 |-> cr_l >= rec_lo && cr_l <= rec_hi)
     else
-      $error("vg_tsel_cbs_sva: shaper %0d credit %0d -> %0d, recovering: expected %0d .. %0d", s,
-             cr_q, cr, rec_lo, rec_hi);
+      $error(
+          "vg_tsel_cbs_sva: shaper %0d credit %0d -> %0d, recovering: expected %0d .. %0d",
+          s,
+          cr_q,
+          cr,
+          rec_lo,
+          rec_hi
+      );
 
     a_word :
     assert property (@(posedge clk) disable iff (!rst_n) stable &&
                      send_q == cbs_send[23*s+:23] && word_h[1] && !eop_h[2] |->
                      cr_l >= word_lo && cr_l <= word_hi)
     else
-      $error("vg_tsel_cbs_sva: shaper %0d credit %0d -> %0d, word charged: expected %0d .. %0d",
-             s, cr_q, cr, word_lo, word_hi);
+      $error(
+          "vg_tsel_cbs_sva: shaper %0d credit %0d -> %0d, word charged: expected %0d .. %0d",
+          s,
+          cr_q,
+          cr,
+          word_lo,
+          word_hi
+      );
 
     // Cycles in which each rule's condition held (simulation statistics, printed with
     // +TSEL_SVA_STATS: which rules the run reached). Initial values, no reset.
@@ -260,9 +288,21 @@ module vg_tsel_cbs_sva #(
     end
     final begin
       if ($test$plusargs("TSEL_SVA_STATS"))
-        $display("INFO  vg_tsel_cbs_sva %m: %s %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d",
-                 "disabled", n_disabled, "freeze", n_freeze, "zero (from positive)", n_zero,
-                 "wait_rise", n_rise, "recover", n_recover, "word", n_word);
+        $display(
+            "INFO  vg_tsel_cbs_sva %m: %s %0d, %s %0d, %s %0d, %s %0d, %s %0d, %s %0d",
+            "disabled",
+            n_disabled,
+            "freeze",
+            n_freeze,
+            "zero (from positive)",
+            n_zero,
+            "wait_rise",
+            n_rise,
+            "recover",
+            n_recover,
+            "word",
+            n_word
+        );
     end
   end
 
