@@ -1051,6 +1051,19 @@ headroom arithmetic (METRIC ``fc_example_headroom_pages``) and fails when the se
      - ``pause_reaction_worst_pause_25g_bits``, ``_cycles``; ``pause_reaction_worst_pfc_25g_*``;
        ``pause_reaction_worst_pause_10g_*``; ``pause_reaction_worst_pfc_10g_*`` (sensor port):
        target at most 40,960 bit times at 25G, 30,720 at 10G, checked.
+   * - grants around the return of paused frames
+     - ``fc_grant_ret_25g`` (gateway, seeds 1, 2, 3)
+     - ``RXM_CTRL`` PFC mode; every class backlogged with frames of 64 to 204 octets with FCS
+       (paused-class rule); the partner sends PFC frames pausing 0x55 or 0xF0 for 20 quanta one
+       a microsecond for 100 us with clock gating off, then 100 us with gating on
+       (``PWR_CG_EN`` every gate, ``PWR_CG_HOLD`` 0x10) and a second stream pausing every class
+       for 1 to 40 quanta every 100 to 1500 ns. Checks: the grant interface checker
+       (``vg_if_tsel_grant_sva``: no grant while ``txq_X_busy``) and every other bound checker
+       silent; every data frame on the line as the reference model predicts (line scoreboard);
+       pause checker; PFC receive counters against the frames sent.
+     - none
+     - ``pause_reaction_worst_grant_ret_25g_bits``, ``_cycles``: target at most 40,960 bit
+       times, checked
    * - malformed MAC control frames, forwarding
      - ``fc_rx_malformed_25g``
      - With the host TX at line rate (under the paused-class rule), in PAUSE or PFC mode
@@ -1505,6 +1518,49 @@ pipeline on top.
        starting inside theirs, some preemptable frames cut.
      - none
      - ``gcl_preempt_fragments`` (no target)
+   * - guard band of a frame that wakes the gated selector
+     - ``gcl_gb_gated_25g``, ``gcl_gb_gated_10g`` (gateway), ``sensor_gcl_gb_gated_10g``
+       (sensor port); seed 1
+     - Clock gating as the driver's initialization sets it (``PWR_CG_EN`` every gate,
+       ``PWR_CG_HOLD`` 0x10). Two entries, cycle 4000 ns: every gate open 3000 ns, then the last
+       class closed 1000 ns. 105 sweep points, one per list cycle: ``PWR_CG_STATUS`` polled
+       until the TSEL clock reads stopped, then one frame of the last class (200 to 900 octets
+       with FCS) whose last host beat falls at an offset from -900 ns to +36 ns in 9 ns steps
+       from the latest grant time that fits (the cycle's close less the selector page's frame
+       time and ``GCL_GB_MARGIN``); the send time is corrected from the host TX monitor's
+       last-beat times. Checks: every frame wholly inside an open window of its class
+       (schedule checker); offsets reached from -800 ns or less to 0 or more; some frames in
+       the window they arrived in and some in the next; ``GCL_LATE`` 0; line and host RX
+       scoreboards.
+     - none
+     - none
+   * - guard band of a preemptable class, with and without a hold
+     - ``gcl_preempt_gb_25g``, ``gcl_preempt_gb_10g`` (gateway), ``sensor_gcl_preempt_gb_10g``
+       (sensor port); seed 1
+     - Class 0 preemptable, ``MERGE_EN`` and ``VERIFY_DIS``, ``GCL_HOLD_ADV`` and
+       ``GCL_REL_ADV`` 0. Phase 1: two SetGateStates entries (every gate open 6000 ns, class 0
+       closed 4000 ns), 60 frames of class 0 of 1514 octets without FCS. Phase 2:
+       Set-And-Release-MAC open 5000 ns, Set-And-Hold-MAC open 1000 ns, SetGateStates class 0
+       closed 4000 ns, 60 more frames. Checks on the TX line: every mPacket of class 0 (whole
+       frame, first fragment or continuation) starts and ends inside one open window of class
+       0; some frames cut in phase 2; every frame whole at the line scoreboard (behind the
+       mPacket checker) and at the host RX scoreboard.
+     - none
+     - ``gcl_preempt_gb_outside`` (mPackets outside their window; target 0, checked)
+   * - loCredit rewritten under a closed gate
+     - ``cbs_lo_rewrite_25g`` (gateway), ``sensor_cbs_lo_rewrite_10g`` (sensor port); seed 1
+     - Shaper 0 on class 0 at 5 % of the line, hiCredit 12000, loCredit 60000 bits. Two
+       entries: every gate open for a 1518-octet frame's line time + ``GCL_GB_MARGIN`` +
+       150 ns, then class 0 closed 30 us. One frame of 1514 octets without FCS, queued while
+       the gate is closed, ends just before the close; ``CBS_CREDIT0`` read in the closed entry
+       must be below -3000 bits; loCredit written 3000, the gate opens 20 us later with the
+       class idle. ``CBS_CREDIT0`` polled from 2 us before the opening to the end of the
+       recovery; each read between the model (the page's "Bounds rewritten": frozen until the
+       opening, then -loCredit, then min(-loCredit + idleSlope x t, 0)) at its start with 16
+       cycles of gate-state latency and at its end with none, within 1 bit; 0 at the end. The
+       shaper checker (``a_recover``, ``a_range``) and every other bound checker on.
+     - none
+     - none
 
 Not checked by these tests: the hold and release advances in time (only their effect on the
 frames); a time step while a schedule runs; ``GATE_ENABLE`` set again with a valid

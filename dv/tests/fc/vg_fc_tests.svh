@@ -15,6 +15,7 @@
 `include "vg_fc_test_pmac_ctl.svh"
 `include "vg_fc_test_granted.svh"
 `include "vg_fc_test_tx_space.svh"
+`include "vg_fc_test_grant_ret.svh"
 
 function automatic vg_test_base make_fc_test(string name, vg_env env);
   vg_fc_test_rx_pause    t_rx;
@@ -25,7 +26,12 @@ function automatic vg_test_base make_fc_test(string name, vg_env env);
   vg_fc_test_pmac_ctl    t_pmac;
   vg_fc_test_granted     t_gr;
   vg_fc_test_tx_space    t_sp;
+  vg_fc_test_grant_ret   t_gret;
   case (name)
+    "fc_grant_ret_25g": begin
+      t_gret = new(env, name);
+      return t_gret;
+    end
     "fc_tx_space_25g": begin
       t_sp = new(env, name);
       return t_sp;

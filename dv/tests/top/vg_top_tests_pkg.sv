@@ -25,6 +25,9 @@ package vg_top_tests_pkg;
   `include "vg_test_cbs.svh"
   `include "vg_test_cbs_credit.svh"
   `include "vg_test_gcl_preempt.svh"
+  `include "vg_test_gcl_gb_gated.svh"
+  `include "vg_test_gcl_preempt_gb.svh"
+  `include "vg_test_cbs_lo_rewrite.svh"
   `include "vg_test_stats_top.svh"
   `include "vg_test_fec.svh"
   `include "vg_test_stats_reset.svh"
@@ -45,6 +48,9 @@ package vg_top_tests_pkg;
     vg_test_cbs        t_cbs;
     vg_test_cbs_credit t_cbsc;
     vg_test_gcl_preempt t_gpre;
+    vg_test_gcl_gb_gated t_ggb;
+    vg_test_gcl_preempt_gb t_gpgb;
+    vg_test_cbs_lo_rewrite t_clo;
     vg_test_stats_top  t_stats;
     vg_test_fec        t_fec;
     vg_test_stats_reset t_srst;
@@ -80,6 +86,12 @@ package vg_top_tests_pkg;
       "cbs_credit_25g": begin t_cbsc = new(name, env, 1'b1); return t_cbsc; end
       "gcl_preempt_25g": begin t_gpre = new(name, env, 1'b1); return t_gpre; end
       "gcl_preempt_10g": begin t_gpre = new(name, env, 1'b0); return t_gpre; end
+      "gcl_gb_gated_25g": begin t_ggb = new(name, env, 1'b1); return t_ggb; end
+      "gcl_gb_gated_10g": begin t_ggb = new(name, env, 1'b0); return t_ggb; end
+      "gcl_preempt_gb_25g": begin t_gpgb = new(name, env, 1'b1); return t_gpgb; end
+      "gcl_preempt_gb_10g": begin t_gpgb = new(name, env, 1'b0); return t_gpgb; end
+      "cbs_lo_rewrite_25g": begin t_clo = new(name, env, 1'b1); return t_clo; end
+      "cbs_lo_rewrite_10g": begin t_clo = new(name, env, 1'b0); return t_clo; end
       "stats_top_10g": begin t_stats = new(name, env, 1'b0); return t_stats; end
       "stats_top_25g": begin t_stats = new(name, env, 1'b1); return t_stats; end
       "fec_loopback_25g": begin
