@@ -286,6 +286,14 @@ module vg_tsel_gcl_exec #(
       cur_gates <= q_gates[ld_pos];
       cur_op    <= q_op[ld_pos];
       cur_end   <= q_end[ld_pos];
+    end
+  end
+
+  // The index is status (GCL_STATUS), so it is reset with the schedule state.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_idx_q <= 8'd0;
+    end else if (ld_cur) begin
       cur_idx_q <= q_idx[ld_pos];
     end
   end
