@@ -139,7 +139,11 @@ Grants from tsel, one read context ``X`` in {``exp`` (express), ``pre`` (preempt
 
 * ``tsel_X_grant`` (one cycle) and ``tsel_X_class[2:0]``: context X takes the head frame of that
   class's queue. tsel raises a grant only for a non-empty queue, only while
-  ``txq_X_busy`` is low, and never in the cycle after its own grant.
+  ``txq_X_busy`` is low (in the grant cycle and in the cycle before it, in which tsel decided
+  it), and never in the cycle after its own grant. A return pulse ``txmm_X_ret`` in cycle ``r``
+  raises ``txq_X_busy`` at the edge that ends ``r``; tsel (which also receives ``txmm_X_ret``)
+  decides no grant for context X in ``r``, so no grant rises on that edge. A grant decided
+  before ``r`` rises at the latest in ``r`` itself, with ``txq_X_busy`` still low.
 * ``txq_X_busy`` (level): from the cycle after a grant until the context has issued its last
   buffer read of that frame (and, for a frame that has not started at the merge, has parked
   it: at most two frames not started per context); the frame's words may still sit in the
@@ -202,7 +206,8 @@ txmm_X_ret          1    one-cycle, registered: the frame at the head of the mer
                          context X is of a paused class and has not started; the merge has
                          discarded the lane. The context stops presenting words in that cycle
                          and returns every frame that has not started to its queue (TX queue
-                         manager page, "Frames that have not started")
+                         manager page, "Frames that have not started"). Also to tsel, which
+                         decides no grant for context X in that cycle ("txq and tsel")
 ==================  ===  ======================================================================
 
 For a store-and-forward frame the context presents a word on every cycle once the frame has

@@ -62,6 +62,9 @@ txmm_cfg_hold                       in   1      software hold (``TXMM_CTRL.HOLD`
                                                 the effective hold (section "Guard band")
 txmm_exp_done                       in   1      express context frame finished at the merge
 txmm_pre_done                       in   1      preemptable context frame finished at the merge
+txmm_exp_ret                        in   1      express context return pulse (no grant decided
+                                                for the context in its cycle)
+txmm_pre_ret                        in   1      preemptable context return pulse
 **mPacket words, txmm to txfr**
 txmm_valid                          in   1      word valid
 txfr_ready                          in   1      framer takes the word: sent when both are high
@@ -683,8 +686,15 @@ of four lines no more than six frames can be outstanding, so it is never reached
 
 Priority encoder per MAC: a one-hot vector of the highest set bit and its index by an OR of the
 one-hot bits. Grant register per context X: ``tsel_X_grant`` rises at the edge after a cycle in
-which ``pwr_tx_en`` is high, ``pwr_q_stop_tx`` low, ``txq_X_busy`` is low, the context's own grant is not high, its
-FIFO is not full and ``elig_X`` is not zero; ``tsel_X_class`` takes the encoder output.
+which ``pwr_tx_en`` is high, ``pwr_q_stop_tx`` low, ``txq_X_busy`` is low, the context's
+return pulse ``txmm_X_ret`` is low, the context's own grant is not high, its FIFO is not full
+and ``elig_X`` is not zero; ``tsel_X_class`` takes the encoder output. The return term: the
+merge's return pulse (a register of txmm) is high in cycle ``r`` and txq raises ``txq_X_busy``
+at the edge that ends ``r``, the edge on which a grant decided in ``r`` would rise; so no grant
+is decided for that context in ``r``, and every grant finds ``txq_X_busy`` low in its own
+cycle and in its decision cycle (interface page, "txq and tsel"). A grant decided in ``r - 1``
+rises in ``r`` and is taken by the context before its return (TX queue manager page,
+"Frames that have not started", step 2).
 
 Eligibility: ``elig = txq_q_nonempty & ~rxm_pause & tsel_gate_open & tsel_credit_ok``, with
 ``tsel_credit_ok`` the shapers' sign and reservation terms (section "Credit-based shapers").
@@ -891,7 +901,8 @@ The bound checkers (``dv/sva``) are written from this list.
   and either an unknown head length (of the cycle before) or a credit below 8 x reservation x
   the factor (``(1 - idleSlope / portRate) x 2^16``, registered, divided by 2^16) bits. The selector's ``tsel_credit_ok`` is ``credit_ok & res_ok``.
 * Grants: each ``tsel_X_grant`` is one cycle, never in two consecutive cycles, never while
-  ``txq_X_busy``, ``pwr_tx_en`` low or ``pwr_q_stop_tx`` high; the one-hot select of each
+  ``txq_X_busy``, ``pwr_tx_en`` low or ``pwr_q_stop_tx`` high, never in the cycle after a
+  return pulse ``txmm_X_ret``; the one-hot select of each
   priority encoder has at most one bit, and ``tsel_X_class`` is its index.
 
 Latency and timing
@@ -984,7 +995,8 @@ Deviations from the interface page and the standard
 ----------------------------------------------------
 
 * ``txq_q_head_len`` is used by the guard band and by the shapers' reservation;
-  ``tsel_hold_req``, ``txmm_exp_done`` and ``txmm_pre_done`` as on the interface page.
+  ``tsel_hold_req``, ``txmm_exp_done``, ``txmm_pre_done``, ``txmm_exp_ret`` and
+  ``txmm_pre_ret`` as on the interface page.
 * The standard's transmitAllowed (credit not negative) is decided at the start of a frame on
   the line; the selector decides at the grant, ahead of the line, and asks for a credit that
   covers the reservation of the frames granted before (section "Credit-based shapers"), so a

@@ -570,8 +570,11 @@ them. The context:
 1. stops presenting words (``txq_X_valid`` low from the cycle of the pulse), makes no further
    buffer read, and discards every line in its prefetch FIFO and read pipeline as it arrives
    (each returns its credit); ``txq_X_busy`` is high from the next edge;
-2. waits one cycle for a grant that tsel decided before ``txq_X_busy`` rose (it is taken into
-   the walk registers and not walked) and for a take of a head being reloaded;
+2. takes a grant that comes in the cycle of the pulse into the walk registers, and does not
+   walk it (tsel decided it the cycle before; it decides none for this context in the cycle of
+   the pulse, so none comes after it, interface page, "txq and tsel"), and waits for a take of
+   a head being reloaded; the returns start no earlier than the second cycle after the pulse,
+   in a cycle with no grant and no take waiting;
 3. returns the frames that have not started, newest first: the frame in the walk registers,
    then the parked frame, each by a request to the queue manager (class, first page,
    descriptor; an open cut-through frame returns open and is completed by the writer's done

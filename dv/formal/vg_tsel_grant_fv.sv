@@ -5,12 +5,14 @@
 // encoders, grant registers) from the context FIFOs (vg_tsel_ctxq, kept) and from the outputs
 // of the register window, the gate control list, the guard band and the shapers: the .sby file
 // cuts those four instances (cutpoint), so the map, the gate states, the guard-band results
-// and the credit signs are free in every cycle, as every port of vg_tsel is.
+// and the credit signs are free in every cycle, as every port of vg_tsel is but txmm_X_ret.
 // Assumed (what the environment guarantees): reset in the first cycle (it may come back at any
 // cycle); pwr_run_tsel high, since every solver step is an edge of clk_core and the power
 // unit's run level is exactly that ("clk_core has an edge at the end of this cycle").
 // txmm_X_done is free: the page says a done with no frame outstanding is ignored, and the
-// reference below does the same.
+// reference below does the same. txmm_X_ret (return pulse: no grant decided for the context in
+// its cycle) is tied low, so the reference below leaves that term out and the return mask is
+// not proved here; the concurrent twins in dv/sva/vg_tsel_sva.sv check it in simulation.
 // The harness keeps its own record of the frames granted to each context and not finished (a
 // queue of classes per context, pushed by the grant port, popped by the done input), and from
 // it and the inputs of the decision cycle forms the page's decision: a grant of context X in
@@ -110,6 +112,8 @@ module vg_tsel_grant_fv #(
     .txmm_cfg_hold      (cfg_hold),
     .txmm_exp_done      (exp_done),
     .txmm_pre_done      (pre_done),
+    .txmm_exp_ret       (1'b0),
+    .txmm_pre_ret       (1'b0),
     .txmm_valid         (mm_valid),
     .txfr_ready         (mm_ready),
     .txmm_nbytes        (mm_nbytes),

@@ -19,6 +19,8 @@ bind vg_tsel vg_tsel_sva #(
   .pmac_map (tsel_pmac_map),
   .exp_done (txmm_exp_done),
   .pre_done (txmm_pre_done),
+  .exp_ret  (txmm_exp_ret),
+  .pre_ret  (txmm_pre_ret),
   .gate_open(tsel_gate_open),
   .credit_ok(tsel_credit_ok),
   .elig     (elig),

@@ -15,13 +15,14 @@
 //   in the other context;
 // - each grant is the page's decision, recomputed from the ports of the decision cycle: a grant
 //   exactly when pwr_tx_en is high, pwr_q_stop_tx low, the context is neither busy nor granted
-//   and its eligible set (not paused, gate open, credit, the map's MAC, not in flight) is not
-//   empty, and then of the highest class of that set;
+//   nor in the cycle of its return pulse (txmm_X_ret), and its eligible set (not paused, gate
+//   open, credit, the map's MAC, not in flight) is not empty, and then of the highest class of
+//   that set;
 // - a_exp_allowed / a_pre_allowed: a grant's class was, in the decision cycle, non-empty, not
 //   paused, gate open, credit ok and of the context's MAC, and the decision cycle had
-//   pwr_tx_en high, pwr_q_stop_tx low, the context not busy and not just granted (twins of
-//   dv/formal/vg_tsel_grant_fv.sv, as are the elig, xhold, decision, priority, mask and order
-//   checks).
+//   pwr_tx_en high, pwr_q_stop_tx low, the context not busy, not returning and not just
+//   granted (twins of dv/formal/vg_tsel_grant_fv.sv, as are the elig, xhold, decision,
+//   priority, mask and order checks; that harness ties txmm_X_ret low).
 // Event counts (printed with +TSEL_SVA_STATS; with +TSEL_SVA_REQUIRE a count of zero among
 // the last five is an error at the end of the run): map changes, map changes of a class in
 // flight, map changes into the grant cycle of a class, of its queue's last frame, cycles in
@@ -49,6 +50,9 @@ module vg_tsel_sva #(
   input logic [NUM_CLASSES-1:0] pmac_map,
   input logic                   exp_done,
   input logic                   pre_done,
+  // txmm_X_ret: return pulse, no grant decided for the context in its cycle
+  input logic                   exp_ret,
+  input logic                   pre_ret,
   // internal signals named on the transmission selector page
   input logic [NUM_CLASSES-1:0] gate_open,
   input logic [NUM_CLASSES-1:0] credit_ok,
@@ -139,8 +143,10 @@ module vg_tsel_sva #(
   assign ref_elig = nonempty & ~pause & gate_open & credit_ok;
   assign ref_elig_exp = ref_elig & ~pmac_map & ~ref_fly & ~pres_pre;
   assign ref_elig_pre = ref_elig & pmac_map & ~ref_fly & ~pres_exp;
-  assign ref_exp_take = tx_en && !q_stop && !exp_busy && !exp_grant && !full_exp && (ref_elig_exp != '0);
-  assign ref_pre_take = tx_en && !q_stop && !pre_busy && !pre_grant && !full_pre && (ref_elig_pre != '0);
+  assign ref_exp_take = tx_en && !q_stop && !exp_busy && !exp_ret && !exp_grant && !full_exp &&
+      (ref_elig_exp != '0);
+  assign ref_pre_take = tx_en && !q_stop && !pre_busy && !pre_ret && !pre_grant && !full_pre &&
+      (ref_elig_pre != '0);
 
   // Highest class of each eligible set (the checker's own encoder: a loop is fine here).
   always_comb begin
@@ -170,8 +176,8 @@ module vg_tsel_sva #(
   always_ff @(posedge clk) begin
     allow_exp_q <= ref_elig & ~pmac_map;
     allow_pre_q <= ref_elig & pmac_map;
-    block_exp_q <= !tx_en || q_stop || exp_busy || exp_grant;
-    block_pre_q <= !tx_en || q_stop || pre_busy || pre_grant;
+    block_exp_q <= !tx_en || q_stop || exp_busy || exp_ret || exp_grant;
+    block_pre_q <= !tx_en || q_stop || pre_busy || pre_ret || pre_grant;
     rst_seen_q <= rst_n;
     exp_take_q <= ref_exp_take;
     pre_take_q <= ref_pre_take;

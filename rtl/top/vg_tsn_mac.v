@@ -787,6 +787,8 @@ module vg_tsn_mac #(
     .txmm_cfg_hold      (txmm_cfg_hold),
     .txmm_exp_done      (tsel_exp_done_in),
     .txmm_pre_done      (tsel_pre_done_in),
+    .txmm_exp_ret       (txmm_exp_ret),
+    .txmm_pre_ret       (txmm_pre_ret),
     .txmm_valid         (txmm_valid),
     .txfr_ready         (txfr_ready),
     .txmm_nbytes        (txmm_nbytes),

@@ -10,8 +10,8 @@
 // not eligible for the other, so frames of one class are never reordered by a map change.
 // Latency: inputs to grant one edge (grant and class registered).
 // Handshakes: tsel_X_grant is a one-cycle pulse, raised only for a non-empty queue, only while
-// txq_X_busy is low, pwr_tx_en high and pwr_q_stop_tx low, and never in the cycle after its
-// own grant; tsel_X_class holds the granted class until the next grant.
+// txq_X_busy is low, pwr_tx_en high and pwr_q_stop_tx low, never in the cycle after its own
+// grant or after a return pulse txmm_X_ret; tsel_X_class holds the class until the next grant.
 // Power: the gate control list (vg_tsel_gcl) runs on clk_core_aon, the rest on the gated
 // clk_core; tsel_idle is registered there; the pulses to ungated or other-gate logic (grants,
 // rb_ack) are ANDed with pwr_run_tsel.
@@ -50,6 +50,9 @@ module vg_tsel #(
   input  wire                      txmm_cfg_hold,
   input  wire                      txmm_exp_done,
   input  wire                      txmm_pre_done,
+  // Return pulses from txmm: the context returns its frames that have not started
+  input  wire                      txmm_exp_ret,
+  input  wire                      txmm_pre_ret,
   // mPacket word stream, txmm to txfr (observed for the shapers)
   input  wire                      txmm_valid,
   input  wire                      txfr_ready,
@@ -551,11 +554,13 @@ module vg_tsel #(
   // ---------------------------------------------------------------------------------------
   // Grants
   // ---------------------------------------------------------------------------------------
-  // pwr_q_stop_tx (quiesce drain): no new grant; a granted frame goes on.
-  wire grant_exp_d = pwr_tx_en && !pwr_q_stop_tx && !txq_exp_busy && !exp_grant_q &&
-      !full_exp && (elig_exp != {NC{1'b0}});
-  wire grant_pre_d = pwr_tx_en && !pwr_q_stop_tx && !txq_pre_busy && !pre_grant_q &&
-      !full_pre && (elig_pre != {NC{1'b0}});
+  // pwr_q_stop_tx (quiesce drain): no new grant; a granted frame goes on. A return pulse
+  // (txmm_X_ret, registered in txmm) raises txq_X_busy at the edge that ends its cycle, the edge
+  // a grant decided in that cycle would rise on: no grant is decided for the context then.
+  wire grant_exp_d = pwr_tx_en && !pwr_q_stop_tx && !txq_exp_busy && !txmm_exp_ret &&
+      !exp_grant_q && !full_exp && (elig_exp != {NC{1'b0}});
+  wire grant_pre_d = pwr_tx_en && !pwr_q_stop_tx && !txq_pre_busy && !txmm_pre_ret &&
+      !pre_grant_q && !full_pre && (elig_pre != {NC{1'b0}});
 
   always @(posedge clk_core or negedge dp_rst_core_n) begin
     if (!dp_rst_core_n) begin
