@@ -445,9 +445,14 @@ add in stage 1 (``to_nxt + first_hold``), the subtract of the advance in stage 3
 compare in stage 4. The summary is 61 bits per
 class and 61 hold bits per list (captured and operational copies: 1098 flops on the gateway,
 366 on the sensor port). The results are not used for
-``VG_TSEL_GB_SETTLE`` (six) cycles after any grant, map change, change of ``txmm_preempt_active`` or schedule start
-(``settle_q``), since the head lengths and backlogs they came from are then stale (head length
-to result: four edges). ``tsel_gate_open[c]`` = operational gate
+``VG_TSEL_GB_SETTLE`` (six) cycles after any grant, map change, change of ``txmm_preempt_active``
+or schedule start (``settle_q``), since the head lengths and backlogs they came from are then
+stale (head length to result: four edges). A map change or a change of ``txmm_preempt_active``
+is seen in the first cycle with the new value, and the results of that cycle were formed
+before it: they are masked in that cycle as well (``fresh_chg``, a compare of registers against
+the inputs), and by ``settle_q`` from the next. After a gap of the gated clock (section
+"Power"), the first gated cycle is masked the same way and ``settle_q`` is set to
+``VG_TSEL_GB_GAP_SETTLE`` (three) unless it holds more. ``tsel_gate_open[c]`` = operational gate
 state of c and (``gb_ok[c]`` or not running) and not ``held[c]``: the gate is open for the head
 frame.
 
@@ -793,10 +798,27 @@ gap flag ``run_gap_q``              ungated register, 1 in the cycle after one w
 ==================================  =======================================================
 
 The selection's view of the list while stopped. The guard band's stage registers hold the
-times of the cycle before the stop; after it they are stale. ``run_gap_q`` restarts the
-guard band's settle count (``VG_TSEL_GB_SETTLE``, as after a grant), so while the schedule runs
-no class is granted until the look-ahead has passed through the stages again; the gate states
-themselves are read from the ungated part in the first cycle.
+values of the last gated edge before the stop: the times to close and to hold, the frame times
+(from the head lengths, backlogs, map and ``txmm_preempt_active`` of then) and the results
+``ok_q``; after a gap all are stale, while the look-ahead, the times ``e`` and ``to_nxt`` and
+the head lengths are current. In the first gated cycle after a gap (``run_gap_q``) the guard
+band passes no class while the schedule runs, and its settle count is set to
+``VG_TSEL_GB_GAP_SETTLE`` (three, unless it holds more), so no result is used until every stage
+has been refilled from inputs of that cycle or later: with ``t`` the first gated cycle, the
+times to close are current from ``t + 1``, the times to hold from ``t + 2``, the frame times
+from ``t + 3``, and ``ok_q`` from ``t + 4``, the first cycle whose results are used. A grant after
+a gap with the schedule running is therefore decided in ``t + 4`` at the earliest and rises in
+``t + 5``: four cycles later than the stale decision in ``t`` that was possible before, and three
+cycles earlier than the full settle count (six, ``t + 7``) that followed it. With no schedule
+running the guard band passes every class and a gap adds no cycle. The other terms of the
+first gated cycle's decision are current: the gate states, the hold, the pause and queue
+levels are read from the ungated part and the other units; the context FIFOs are empty and the
+grant registers low (the idle rule); the shapers are at rest when the clock stops (section
+"Idle rule": no reservation, ``res_ok`` high, and a credit that would not change), so their
+reservation term is that of the rest, and their credits, frozen at the stop, are current:
+a credit changes only on a charge (none while stopped), with its gate open (a shaper at rest
+with its gate open has a zero credit and nothing waiting) or when its gate opens, and the wake
+term runs the gated part at every gate change of a class with a non-zero credit.
 
 Signals to ungated or other-gate logic. ``tsel_exp_grant``, ``tsel_pre_grant`` (to txq, whose
 clock may run while this one is stopped) and ``tsel_rb_ack`` (to the ungated bridge) are their
@@ -840,7 +862,13 @@ does not keep the selector open; the wake term reopens it when it can.
 Wake term. ``tsel_tx_wake`` is combinational from registers of the ungated part and from
 levels of txq, rxmac and pwr: a class has a queued frame, its gate is open, it is not paused
 and ``pwr_tx_en`` is high; or the gate state of a class with a queued frame changed in the
-last cycle (so that a paused shaped class starts accruing idleSlope). Both terms are off while
+last cycle (so that a paused shaped class starts accruing idleSlope); or the gate state of a
+class changed whose enabled shaper has a non-zero credit (``credit_nz`` of the shapers, a
+register of the gated part registered from the credit, read as a level while the clock is
+stopped): a shaper may be at rest with its gate closed and its credit frozen at any value,
+and when the gate opens the credit moves (a negative one recovers towards zero, a positive one
+with nothing queued goes to zero), so the gated part runs and the credit that a later frame
+meets is the one the rules give, not the one of the stop. Both terms are off while
 ``pwr_q_stop_tx``. Because a grant can be decided only in a cycle in which the first term
 holds, pwr keeps the clock running in the next cycle, and the grant's one-cycle pulse always
 meets the edge that ends it. A shaper loses the idleSlope of the wake latency (two cycles)

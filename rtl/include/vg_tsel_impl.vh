@@ -46,6 +46,10 @@ localparam integer VG_TSEL_GB_NS_W = 20;
 // Cycles the guard-band results are not used after a grant or map change (inputs to result:
 // four edges).
 localparam [2:0] VG_TSEL_GB_SETTLE = 3'd6;
+// Cycles the results are not used after the first gated cycle after a gap (which is masked
+// too): the stage registers are refilled from the inputs of that cycle, head length to result
+// four edges.
+localparam [2:0] VG_TSEL_GB_GAP_SETTLE = 3'd3;
 // Credit: 24 integer bits (signed) and 16 fraction bits.
 localparam integer VG_TSEL_CR_W = 40;
 localparam integer VG_TSEL_CR_FRAC = 16;

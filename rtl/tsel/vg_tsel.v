@@ -253,6 +253,7 @@ module vg_tsel #(
   wire [     29:0] last_hold;
   wire [     29:0] first_hold;
   wire             run_gap;
+  wire [   NC-1:0] cbs_credit_nz;  // from the shapers, below
 
   vg_tsel_gcl #(
     .NUM_CLASSES(NC),
@@ -326,6 +327,7 @@ module vg_tsel #(
     .no_hold       (no_hold),
     .last_hold     (last_hold),
     .first_hold    (first_hold),
+    .cbs_credit_nz (cbs_credit_nz),
     .tsel_tx_wake  (tsel_tx_wake),
     .run_gap_q     (run_gap)
   );
@@ -426,7 +428,8 @@ module vg_tsel #(
     .speed_25g     (pwr_speed_25g),
     .max_len       (pwr_max_len),
     .margin        (gb_margin),
-    .grant_any     (exp_grant_q || pre_grant_q || run_gap),
+    .grant_any     (exp_grant_q || pre_grant_q),
+    .gap           (run_gap),
     .gb_ok         (gb_ok),
     .line_oct      (line_oct)
   );
@@ -475,7 +478,8 @@ module vg_tsel #(
     .credit_ok      (cbs_sign_ok),
     .res_ok         (cbs_res_ok),
     .credit_rd      (cbs_credit),
-    .rest           (cbs_rest)
+    .rest           (cbs_rest),
+    .credit_nz      (cbs_credit_nz)
   );
 
   // ---------------------------------------------------------------------------------------

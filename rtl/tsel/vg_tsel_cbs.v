@@ -12,7 +12,8 @@
 // flight. credit_ok[c]: no enabled shaper of c is negative. res_ok[c]: every enabled shaper of
 // c has no reservation, or a known head length and credit >= its net charge (8 x reservation
 // x (1 - idleSlope / portRate), one multiply of two registers).
-// rest: no shaper state would change in this cycle.
+// rest: no shaper state would change in this cycle. credit_nz[c]: an enabled shaper of c has a
+// non-zero credit (registered).
 // Latency: the sent word is registered once (t + 1) and charged there; its overhead is formed
 // in t + 1 and charged in t + 2; credit_ok is the credit register's sign; res_ok is registered
 // from the credit and reservation registers (one cycle behind them). Handshakes: none (the
@@ -60,7 +61,10 @@ module vg_tsel_cbs #(
   output wire [   NUM_CLASSES-1:0] credit_ok,
   output wire [   NUM_CLASSES-1:0] res_ok,
   output wire [    NUM_CBS*32-1:0] credit_rd,
-  output wire                      rest
+  output wire                      rest,
+  // Class has an enabled shaper with a non-zero credit (registered from the credit; to the
+  // wake term of the ungated part, which reads it as a level while this clock is stopped)
+  output wire [   NUM_CLASSES-1:0] credit_nz
 );
   `include "vg_tsel_impl.vh"
   `include "vg_mac.vh"
@@ -183,10 +187,12 @@ module vg_tsel_cbs #(
   // ---------------------------------------------------------------------------------------
   wire [NC-1:0] blocked [0:NS];
   wire [NC-1:0] rblocked[0:NS];
+  wire [NC-1:0] nzcls   [0:NS];
   wire [NS-1:0] rest_s;
 
   assign blocked[0]  = {NC{1'b0}};
   assign rblocked[0] = {NC{1'b0}};
+  assign nzcls[0]    = {NC{1'b0}};
 
   genvar gs;
   generate
@@ -379,6 +385,19 @@ module vg_tsel_cbs #(
       end
 
       assign credit_rd[gs*32+:32] = credit_q[CRW-1:8];
+
+      // Non-zero credit, one edge behind the credit: the clock stops only after the shapers
+      // have been at rest (credit unchanged) for at least one edge, so it is exact then.
+      reg nz_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          nz_q <= 1'b0;
+        end else begin
+          nz_q <= (credit_q != {CRW{1'b0}});
+        end
+      end
+
       assign rest_s[gs] = !en || (!charge && (res_q == {RW{1'b0}}) && rok_q &&
           (!gate_c || (!wait_c && (credit_q == {CRW{1'b0}}))));
 
@@ -387,12 +406,14 @@ module vg_tsel_cbs #(
         assign blocked[gs+1][gc] = blocked[gs][gc] ||
             (en && ({29'd0, cls} == gc) && credit_q[CRW-1]);
         assign rblocked[gs+1][gc] = rblocked[gs][gc] || (en && ({29'd0, cls} == gc) && !rok_q);
+        assign nzcls[gs+1][gc] = nzcls[gs][gc] || (en && ({29'd0, cls} == gc) && nz_q);
       end
     end
   endgenerate
 
   assign credit_ok = ~blocked[NS];
   assign res_ok    = ~rblocked[NS];
+  assign credit_nz = nzcls[NS];
   assign rest      = &rest_s;
 
 endmodule

@@ -11,11 +11,11 @@
 // rise, from the queued Set-And-Hold-MAC segments, or later from the list's hold summary as
 // for a gate (zero while it is high). Compare (G2):
 // gb_ok[c] = frame time <= time to close, and for a preemptable class while preemption is
-// active also <= time to hold. The results are ignored for VG_TSEL_GB_SETTLE cycles after a
-// grant, a map change or a change of preempt_active; all pass while the schedule is not
-// running. hold_req is the effective hold (list or software): while it and preemption are
-// active, preemptable classes fail at once. Also gives every class's full line octets
-// (line_oct, stage N1) for the context FIFOs.
+// active also <= time to hold. Results are ignored for VG_TSEL_GB_SETTLE cycles after a grant,
+// in the cycle of a map or preempt_active change and VG_TSEL_GB_SETTLE after it, in the first
+// gated cycle after a gap and VG_TSEL_GB_GAP_SETTLE after it; all pass while not running.
+// hold_req is the effective hold (list or software): while it and preemption are active,
+// preemptable classes fail at once. Also gives each class's full line octets (line_oct, N1).
 // Latency: G1 and G2 two edges (time to hold: G1, H, G2); N1 to N3 three edges. Handshakes: none.
 module vg_tsel_gb #(
   parameter integer NUM_CLASSES = 8,
@@ -61,8 +61,10 @@ module vg_tsel_gb #(
   input  wire                      speed_25g,
   input  wire [              13:0] max_len,
   input  wire [              15:0] margin,
-  // Settle triggers
+  // Settle triggers: a grant register of either context; the first gated cycle after one
+  // without a gated edge (vg_tsel_gcl run_gap_q)
   input  wire                      grant_any,
+  input  wire                      gap,
   // Results
   output wire [   NUM_CLASSES-1:0] gb_ok,
   output wire [NUM_CLASSES*18-1:0] line_oct
@@ -359,8 +361,14 @@ module vg_tsel_gb #(
     end
   endgenerate
 
-  reg [NC-1:0] map_q;
-  reg          pa_q;
+  reg  [NC-1:0] map_q;
+  reg           pa_q;
+  // A map or preemption change is seen here in the first cycle with the new value, and a gap in
+  // the first gated cycle after it; ok_q of that cycle was formed before (every stage register
+  // of this module is on the gated clock and holds the values of the last edge before a stop),
+  // so the change masks the results at once (fresh_chg) as well as through settle_q.
+  wire          mp_chg = (map_q != pmac_map) || (pa_q != preempt_active);
+  wire          fresh_chg = gap || mp_chg;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -372,8 +380,10 @@ module vg_tsel_gb #(
       map_q     <= pmac_map;
       pa_q      <= preempt_active;
       running_q <= running;
-      if (grant_any || (map_q != pmac_map) || (pa_q != preempt_active) || !running_q) begin
+      if (grant_any || mp_chg || !running_q) begin
         settle_q <= VG_TSEL_GB_SETTLE;
+      end else if (gap && (settle_q <= VG_TSEL_GB_GAP_SETTLE)) begin
+        settle_q <= VG_TSEL_GB_GAP_SETTLE;
       end else if (settle_q != 3'd0) begin
         settle_q <= settle_q - 3'd1;
       end
@@ -384,6 +394,6 @@ module vg_tsel_gb #(
   // registered path through the time to hold follows two edges later.
   wire [NC-1:0] held = pmac_map & {NC{preempt_active && hold_req}};
 
-  assign gb_ok = (!running ? {NC{1'b1}} : (ok_q & {NC{settle_q == 3'd0}})) & ~held;
+  assign gb_ok = (!running ? {NC{1'b1}} : (ok_q & {NC{(settle_q == 3'd0) && !fresh_chg}})) & ~held;
 
 endmodule

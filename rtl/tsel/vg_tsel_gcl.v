@@ -11,7 +11,8 @@
 // register window reads them as levels. run_gap_q: the previous cycle had no gated edge (the
 // guard band restarts its settle time on it). tsel_tx_wake (combinational from registers): a
 // class could start a frame (queue non-empty, gate open, not paused, transmit enabled), or the
-// gate state of a class with a queued frame changed; both off while pwr_q_stop_tx.
+// gate state of a class with a queued frame or a non-zero shaper credit changed; both off
+// while pwr_q_stop_tx.
 // Latency: as the list modules (doc/uarch/tsel.rst); counters one edge after their event.
 // Handshakes: sw_req held until sw_done (one cycle); every other signal is a level or a strobe.
 module vg_tsel_gcl #(
@@ -96,7 +97,9 @@ module vg_tsel_gcl #(
   output wire                           no_hold,
   output wire [                   29:0] last_hold,
   output wire [                   29:0] first_hold,
-  // Power: wake term (to pwr) and the gap flag (to the guard band)
+  // Power: classes with a non-zero shaper credit (gated part, a level), the wake term (to pwr)
+  // and the gap flag (to the guard band)
+  input  wire [        NUM_CLASSES-1:0] cbs_credit_nz,
   output wire                           tsel_tx_wake,
   output reg                            run_gap_q
 );
@@ -337,7 +340,11 @@ module vg_tsel_gcl #(
   // sees the edge that ends its one-cycle pulse.
   reg  [NC-1:0] gates_prev_q;
   wire          could_start = |(txq_q_nonempty & ~rxm_pause & gates_now) && pwr_tx_en;
-  wire          gate_chg = |((gates_now ^ gates_prev_q) & txq_q_nonempty);
+  // A gate change matters to a class with a queued frame (a shaped class starts accruing) and
+  // to a class whose shaper's credit is not zero: that credit moves when the gate opens (a
+  // negative one recovers, a positive one with nothing queued goes to zero), so the gated part
+  // runs and the credit does not stay frozen at the value of the stop.
+  wire          gate_chg = |((gates_now ^ gates_prev_q) & (txq_q_nonempty | cbs_credit_nz));
 
   assign tsel_tx_wake = !pwr_q_stop_tx && (could_start || gate_chg);
 
