@@ -402,17 +402,18 @@ passes every class):
    time above the list's sum holds the last entry to the cycle end, which the rule already
    assumes (the last entry's gate then decides ``last_close``).
 2. Frame time. Octets on the line: ``max(len, 60) + 24`` (FCS, preamble and SFD, IPG) for a known
-   head length, ``pwr_max_len + 20`` for a cut-through frame of unknown length; a preemptable
-   class while ``txmm_preempt_active`` counts only the minimum fragment, 84 octets (64 with the
-   mCRC, preamble, IPG), since the hold at its gate close lets the merge cut the frame. Added:
-   the backlog of its context (octets of frames granted to it and not finished, from
+   head length, ``pwr_max_len + 20`` for a cut-through frame of unknown length, for every
+   class (a preemptable one too: step 4 says when a hold cut counts instead). Added: the
+   backlog of its context (octets of frames granted to it and not finished, from
    ``vg_tsel_ctxq``); for an express class the preemptable backlog when preemption is not
    active, or 152 octets (a minimum fragment plus a remainder that cannot be cut, mCRC and IPG)
    when it is and the preemptable context has a frame; for a preemptable class the express
    backlog (express frames go first at a frame boundary). Conversion to ns by shifts and adds,
    rounded up: octets x 82 / 256 + 1 at 25G (0.32 ns per octet), x 205 / 256 + 1 at 10G
    (0.8 ns per octet); plus ``GCL_GB_MARGIN`` ns (the selector-to-line latency and the
-   pipeline delay of these stages).
+   pipeline delay of these stages). In parallel, one fragment time for all preemptable
+   classes: the minimum fragment, 84 octets (64 with the mCRC, preamble, IPG), behind the
+   preemptable class's backlog, converted the same way (``frag_need_q``).
 3. Time to hold (registered after stage 1, class-independent): the time from now to the rise
    of the hold request. A queued Set-And-Hold-MAC segment starts at the end of the segment
    before it, and the request rises ``GCL_HOLD_ADV`` ns earlier; the first such segment within
@@ -426,15 +427,51 @@ passes every class):
    under the same conditions (no change pending, next start valid) and for the same reason; the
    compare takes both times in parallel. Zero while the effective hold is high:
    ``tsel_hold_req || txmm_cfg_hold``, the hold request that the merge follows
-   (``TXMM_CTRL.HOLD`` is the software hold).
-4. Compare (registered): ``gb_ok[c] = frame_time[c] <= time_to_close[c]``, and for a
-   preemptable class while ``txmm_preempt_active`` also ``frame_time[c] <= time_to_hold``. A
-   preemptable frame that has not started on the line when the hold rises waits for the release,
-   which comes ``GCL_REL_ADV`` ns before its Set-And-Release-MAC entry, possibly while its gate is
-   still closed; so no preemptable frame is granted while the hold is requested or too late to
-   start before it. A preemptable frame on the line when the hold rises is cut by the merge; its
-   continuation after the release is not a new frame start. The time to hold is one edge older
-   than the time to close at the compare; ``GCL_GB_MARGIN`` covers it.
+   (``TXMM_CTRL.HOLD`` is the software hold). This time is a lower bound of the rise (a hold
+   assumed at the look-ahead end may never come).
+   Known hold (same stage): a hold that will rise. The first queued Set-And-Hold-MAC segment
+   within the look-ahead (every segment from ``cur`` to it used) rises at ``H_k`` = its start
+   less ``GCL_HOLD_ADV`` (0 when that is past). It does not count when a truncated cycle cuts
+   the segment (a segment of the current cycle after one that does not end before the next
+   cycle start; its hold never rises) or while a change is pending (ConfigPending when the
+   times are sampled: a switch could cut it). From it, registered: the cut end ``H_k +
+   T_frag``, with ``T_frag`` the minimum fragment, 84 octets, in ns at the active speed plus
+   ``GCL_GB_MARGIN`` (the merge cuts a frame on the line at its first legal word after the
+   rise, so its mPacket ends within a minimum fragment and its overhead; a remainder too short
+   to cut is shorter still; the margin covers the path to the line); and the release ``R_k``:
+   the start of the first Set-And-Release-MAC segment after the hold segment within the
+   look-ahead, less ``GCL_REL_ADV``, or, when none is seen, the look-ahead end less
+   ``GCL_REL_ADV`` (a later release segment starts no earlier), 0 if negative. ``T_frag`` less
+   ``GCL_HOLD_ADV`` is precomputed from the registers (one edge behind a register write), so
+   the cut end is one add and a select.
+4. Compare (registered). An express class, or any class while preemption is not active:
+   ``gb_ok[c] = frame_time[c] <= time_to_close[c]``. A preemptable class while
+   ``txmm_preempt_active`` passes in either of two ways:
+
+   * whole frame: ``frame_time[c] <= time_to_close[c]`` and ``frame_time[c] <= time_to_hold``
+     (no hold can rise before the frame has left, so it is not cut and its whole time counts);
+   * hold cut: the known hold counts, the gate's close is seen in the look-ahead (the run of
+     open segments from ``cur`` ends at a used segment with the gate of c closed; that close is
+     ``close[c]``), ``H_k + T_frag <= close[c]`` (the cut ends inside the window),
+     ``close[c] < R_k`` (the continuation waits for a release after the close), and the
+     fragment time behind the backlog (stage 2) ``<= time_to_hold`` (the frame has started and
+     sent a minimum fragment when the hold rises).
+
+   Otherwise the frame waits: a preemptable frame counts its whole length unless a hold rises
+   early enough before its gate's close for the merge to cut it inside the window (the time
+   to hold plus a minimum fragment and its overhead within the time to close). A list that
+   closes a preemptable class's gate without a Set-And-Hold-MAC entry far enough before the
+   close therefore keeps every frame of that class whole in its window; a frame that does not
+   fit waits for the next window. A preemptable frame that has not started on the line when the
+   hold rises waits for the release, which comes ``GCL_REL_ADV`` ns before its
+   Set-And-Release-MAC entry, possibly while its gate is still closed; so no preemptable frame
+   is granted while the hold is requested or too late to start before it. A preemptable frame
+   on the line when the hold rises is cut by the merge; its continuation after the release is
+   not a new frame start. A gate closing or a list switch while a fragment is in flight: the
+   fragment finishes under the merge's rules (the selector cuts nothing); the rules above
+   grant only frames that end before the close, whole or at a hold cut, and the hold cut is
+   not used while a switch is pending. The time to hold is one edge older than the time to
+   close at the compare; ``GCL_GB_MARGIN`` covers it.
 
 Stages 1 and 2 run in parallel, 3 after 1, 4 after them. The extension adds to stage 1, per
 class, one add (``to_nxt + first_close``) and a compare with the lead, and per segment and class
@@ -442,7 +479,12 @@ one 30-bit compare of the end offset with ``last_close`` (registered: ``ext_q``,
 stage 4 forms the run's reach with an AND-OR over the five segments and compares the frame time
 with ``ext_q`` in parallel with the compare against the run's end. The hold extension adds one
 add in stage 1 (``to_nxt + first_hold``), the subtract of the advance in stage 3 and a third
-compare in stage 4. The summary is 61 bits per
+compare in stage 4. The known hold adds per segment three flags in stage 1 (release, current
+cycle, ends before the next start), in stage 3 a select chain over the five segments, one add
+(the cut end) and one subtract (the release), and per class in stage 4 the seen flag (an AND-OR
+over the five segments, beside the run's reach) and four compares, all in parallel with the
+others (cut end and release against the run's end, frame time against the two times to hold);
+the fragment time is one add and one conversion for all classes. The summary is 61 bits per
 class and 61 hold bits per list (captured and operational copies: 1098 flops on the gateway,
 366 on the sensor port). The results are not used for
 ``VG_TSEL_GB_SETTLE`` (six) cycles after any grant, map change, change of ``txmm_preempt_active``

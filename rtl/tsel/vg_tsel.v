@@ -419,6 +419,7 @@ module vg_tsel #(
     .first_hold    (first_hold),
     .hold_req      (hold_eff),
     .hold_adv      (hold_adv),
+    .rel_adv       (rel_adv),
     .head_len      (txq_q_head_len),
     .pmac_map      (pmac_map),
     .preempt_active(txmm_preempt_active),

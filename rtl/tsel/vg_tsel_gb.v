@@ -1,21 +1,19 @@
 // vg_tsel_gb: guard band of the transmission selector, all classes in parallel.
 //
 // Function: a class may start its head frame only if the frame fits before its gate closes.
-// Time to close (G1, G2): per class, the end of the unbroken run of open segments from the
-// entry in effect through the four queued ones, or later when the run reaches a segment of the
-// current cycle after which the list never closes the gate (list close summary) and no change
-// is pending: then to the next cycle's first close, at most VG_TSEL_LEAD_NS. Frame time (N1 to
-// N3): line octets of the head frame (a minimum fragment for a preemptable class while
-// preemption is active) plus the backlog ahead of it in the merge, in ns by shifts and adds at
-// the active speed, rounded up, plus GB_MARGIN. Time to hold (H): when the hold request will
-// rise, from the queued Set-And-Hold-MAC segments, or later from the list's hold summary as
-// for a gate (zero while it is high). Compare (G2):
-// gb_ok[c] = frame time <= time to close, and for a preemptable class while preemption is
-// active also <= time to hold. Results are ignored for VG_TSEL_GB_SETTLE cycles after a grant,
-// in the cycle of a map or preempt_active change and VG_TSEL_GB_SETTLE after it, in the first
-// gated cycle after a gap and VG_TSEL_GB_GAP_SETTLE after it; all pass while not running.
-// hold_req is the effective hold (list or software): while it and preemption are active,
-// preemptable classes fail at once. Also gives each class's full line octets (line_oct, N1).
+// Time to close (G1, G2): per class, the end of the run of open segments from the entry in
+// effect through the four queued ones, or later (list close summary, no change pending) to
+// the next cycle's first close, at most VG_TSEL_LEAD_NS. Frame time (N1 to N3): line octets
+// of the head frame plus the backlog ahead of it, in ns at the active speed, plus GB_MARGIN.
+// Time to hold (H): lower bound of the hold request's rise (zero while it is high); a hold
+// known to rise (a queued Set-And-Hold-MAC segment) with the end of a cut after it and its
+// release. Compare (G2): gb_ok[c] = frame time <= time to close; a preemptable class while
+// preemption is active also <= time to hold, or else a cut at the known hold ends by a close
+// seen in the look-ahead, its release comes after that close and a minimum fragment behind
+// the backlog fits before the time to hold. Results are ignored VG_TSEL_GB_SETTLE cycles after a grant, in the cycle of a
+// map or preempt_active change and VG_TSEL_GB_SETTLE after, in the first gated cycle after a
+// gap and VG_TSEL_GB_GAP_SETTLE after; all pass while not running. hold_req (effective hold)
+// with preemption active fails preemptable classes at once. line_oct: full octets (N1).
 // Latency: G1 and G2 two edges (time to hold: G1, H, G2); N1 to N3 three edges. Handshakes: none.
 module vg_tsel_gb #(
   parameter integer NUM_CLASSES = 8,
@@ -48,9 +46,10 @@ module vg_tsel_gb #(
   input  wire                      no_hold,
   input  wire [              29:0] last_hold,
   input  wire [              29:0] first_hold,
-  // Effective hold (tsel_hold_req || txmm_cfg_hold) and the hold advance (register window)
+  // Effective hold (tsel_hold_req || txmm_cfg_hold), hold and release advance (register window)
   input  wire                      hold_req,
   input  wire [              15:0] hold_adv,
+  input  wire [              15:0] rel_adv,
   // Frames and merge state
   input  wire [NUM_CLASSES*14-1:0] head_len,
   input  wire [   NUM_CLASSES-1:0] pmac_map,
@@ -98,21 +97,27 @@ module vg_tsel_gb #(
   wire [NSEG-1:0] s_v;
   wire [NSEG-1:0] s_last;
   wire [NSEG-1:0] s_cur_cycle;
-  wire [    29:0] s_end                                           [0:NSEG-1];
-  wire [  NC-1:0] s_gates                                         [0:NSEG-1];
-  reg  [    19:0] ttc_q                                           [0:NSEG-1];
+  wire [    29:0] s_end                                             [0:NSEG-1];
+  wire [  NC-1:0] s_gates                                           [0:NSEG-1];
+  reg  [    19:0] ttc_q                                             [0:NSEG-1];
   reg  [NSEG-1:0] use_q;  // segment continues the look-ahead
-  reg  [  NC-1:0] gates_q                                         [0:NSEG-1];
+  reg  [  NC-1:0] gates_q                                           [0:NSEG-1];
   reg  [NSEG-1:0] shold_q;  // segment is a Set-And-Hold-MAC entry
+  reg  [NSEG-1:0] srel_q;  // segment is a Set-And-Release-MAC entry
+  reg  [NSEG-1:0] scc_q;  // segment is of the current cycle
+  reg  [NSEG-1:0] sbef_q;  // segment ends before the next start
+  reg             npend_q;  // no change pending at the sample
   wire [NSEG-1:0] s_hold;
+  wire [NSEG-1:0] s_rel;
 
   assign s_v[0]         = cur_v;
   assign s_last[0]      = cur_last;
   assign s_cur_cycle[0] = 1'b1;
   assign s_end[0]       = cur_end;
   assign s_gates[0]     = cur_gates;
-  // The hold of the entry in effect is already in hold_req.
+  // The hold or release of the entry in effect is already in hold_req.
   assign s_hold[0]      = 1'b0;
+  assign s_rel[0]       = 1'b0;
 
   genvar gs;
   genvar gc_s;
@@ -124,6 +129,7 @@ module vg_tsel_gb #(
       assign s_end[gs]       = la_end[(gs-1)*30+:30];
       assign s_gates[gs]     = la_gates[(gs-1)*NC+:NC];
       assign s_hold[gs]      = (la_op[(gs-1)*2+:2] == VG_TSEL_OP_HOLD);
+      assign s_rel[gs]       = (la_op[(gs-1)*2+:2] == VG_TSEL_OP_RELEASE);
     end
     for (gs = 0; gs < NSEG; gs = gs + 1) begin : g_ttc
       // Current-cycle segments end at their end offset or at the next start; next-cycle
@@ -137,14 +143,18 @@ module vg_tsel_gb #(
       always @(posedge clk) begin
         ttc_q[gs]   <= sat20(ttc_w);
         gates_q[gs] <= s_gates[gs];
+        scc_q[gs]   <= s_cur_cycle[gs];
+        sbef_q[gs]  <= !s_last[gs] && (to_end < {1'b0, tb});
       end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           use_q[gs]   <= 1'b0;
           shold_q[gs] <= 1'b0;
+          srel_q[gs]  <= 1'b0;
         end else begin
           shold_q[gs] <= s_v[gs] && s_hold[gs];
+          srel_q[gs]  <= s_v[gs] && s_rel[gs];
           // A last segment of the next cycle ends the look-ahead (its end is not known).
           use_q[gs] <= s_v[gs] && (s_cur_cycle[gs] || !s_last[gs]);
         end
@@ -204,7 +214,8 @@ module vg_tsel_gb #(
   endgenerate
 
   always @(posedge clk) begin
-    hext_q <= (pending || !tb_ok) ? 20'd0 : to_hext;
+    hext_q  <= (pending || !tb_ok) ? 20'd0 : to_hext;
+    npend_q <= !pending;
   end
 
   // ---------------------------------------------------------------------------------------
@@ -260,20 +271,134 @@ module vg_tsel_gb #(
   end
 
   // ---------------------------------------------------------------------------------------
+  // H: hold known to rise before a close, for the frame time of a preemptable class
+  // ---------------------------------------------------------------------------------------
+  // The first Set-And-Hold-MAC segment within the look-ahead (every segment before it used)
+  // is a hold known to rise: at its start less HOLD_ADV (hk_rise, zero if already passed).
+  // Not when a truncated cycle cuts it (a current-cycle segment after one that reaches the next
+  // start: its hold never rises) nor while a change is pending (a switch could cut it). The
+  // merge cuts a preemptable frame on the line at the first legal word after the rise, so its
+  // mPacket ends within a minimum fragment and its overhead (MINFRAG_OCT, as ns at the active
+  // speed, plus GB_MARGIN for the pipeline to the line) after it: hk_end_q. The request stays
+  // up until the release of the first Set-And-Release-MAC segment after the hold segment
+  // (its start less REL_ADV), or at least until the look-ahead end less REL_ADV when none is
+  // seen: rel_q. The compare (G2) counts the frame as cut only for a close between the two.
+  localparam [31:0] MF_NS_25G = (VG_TSEL_GB_MINFRAG_OCT * 82) / 256 + 1;
+  localparam [31:0] MF_NS_10G = (VG_TSEL_GB_MINFRAG_OCT * 205) / 256 + 1;
+
+  // Register-derived, quasi-static: the minimum fragment's ns with the margin, and that less
+  // the hold advance (one edge behind a register write or a speed change).
+  reg  [17:0] mf_q;
+  reg  [18:0] mf_adv_q;  // signed
+  wire        fast = (HAS_25G != 0) && speed_25g;
+  wire [17:0] mf_w = (fast ? MF_NS_25G[17:0] : MF_NS_10G[17:0]) + {2'd0, margin};
+
+  always @(posedge clk) begin
+    mf_q     <= mf_w;
+    mf_adv_q <= {1'b0, mf_w} - {3'd0, hold_adv};
+  end
+
+  reg     [19:0] hk_s;  // start of the first hold segment
+  reg     [19:0] hr_s;  // start of the first release segment after it, or the look-ahead end
+  reg            hk_f;
+  reg            hk_cut;
+  reg            hr_f;
+  reg            la_stop;
+  integer        k_k;
+
+  always @* begin
+    hk_s    = 20'd0;
+    hr_s    = ttc_q[0];
+    hk_f    = 1'b0;
+    hk_cut  = 1'b0;
+    hr_f    = 1'b0;
+    la_stop = !use_q[0];
+    for (k_k = 1; k_k < NSEG; k_k = k_k + 1) begin
+      if (!la_stop && !use_q[k_k]) begin
+        la_stop = 1'b1;
+      end else if (!la_stop) begin
+        if (!hr_f) begin
+          hr_s = ttc_q[k_k];
+        end
+        if (!hk_f && shold_q[k_k]) begin
+          hk_f   = 1'b1;
+          hk_s   = ttc_q[k_k-1];
+          hk_cut = scc_q[k_k] && !sbef_q[k_k-1];
+        end else if (hk_f && !hr_f && srel_q[k_k]) begin
+          hr_f = 1'b1;
+          hr_s = ttc_q[k_k-1];
+        end
+      end
+    end
+  end
+
+  reg  [19:0] hk_end_q;
+  reg  [19:0] rel_q;
+  reg         hk_ok_q;
+  wire        hk_past = hk_s < {4'd0, hold_adv};  // the rise is due now
+  wire [21:0] hk_sum = {2'd0, hk_s} + {{3{mf_adv_q[18]}}, mf_adv_q};
+  wire [21:0] hk_end = hk_past ? {4'd0, mf_q} : hk_sum;
+  wire [20:0] hr_sub = {1'b0, hr_s} - {5'd0, rel_adv};
+
+  always @(posedge clk) begin
+    hk_end_q <= (hk_end > {2'd0, NS_MAX}) ? NS_MAX : hk_end[19:0];
+    rel_q    <= hr_sub[20] ? 20'd0 : hr_sub[19:0];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hk_ok_q <= 1'b0;
+    end else begin
+      hk_ok_q <= hk_f && !hk_cut && npend_q;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------
   // N1 to N3: frame time per class
   // ---------------------------------------------------------------------------------------
   wire [17:0] pre_wait = pre_busy_ctx ? {4'd0, VG_TSEL_GB_PRE_WAIT_OCT} : 18'd0;
   reg  [17:0] back_exp_q;  // octets ahead of an express frame
   reg  [17:0] back_pre_q;  // octets ahead of a preemptable frame
-  reg  [17:0] own_q                                                             [0:NC-1];
   reg  [17:0] full_q                                                            [0:NC-1];
   reg  [17:0] oct_q                                                             [0:NC-1];
   reg  [19:0] need_q                                                            [0:NC-1];
-  wire        fast = (HAS_25G != 0) && speed_25g;
+
+  // Octets to ns, rounded up: x * 82 / 256 (25G) or x * 205 / 256 (10G), plus one, plus the
+  // margin, saturated.
+  function [19:0] oct_ns;
+    input [17:0] oct;
+    input f25;
+    input [15:0] mrg;
+    reg [25:0] x;
+    reg [25:0] mul;
+    reg [ 7:0] unused_lo;
+    reg [20:0] ns;
+    begin
+      x = {8'd0, oct};
+      if (f25) begin
+        mul = (x << 6) + (x << 4) + (x << 1);
+      end else begin
+        mul = (x << 7) + (x << 6) + (x << 3) + (x << 2) + x;
+      end
+      unused_lo = mul[7:0];
+      ns = {3'd0, mul[25:8]} + 21'd1 + {5'd0, mrg};
+      oct_ns = (ns > {1'b0, NS_MAX}) ? NS_MAX : ns[19:0];
+    end
+  endfunction
 
   always @(posedge clk) begin
     back_exp_q <= backlog_exp + (preempt_active ? pre_wait : backlog_pre);
     back_pre_q <= backlog_pre + backlog_exp;
+  end
+
+  // A minimum fragment of a preemptable class behind its backlog, for the time to hold (the
+  // frame must have sent it before the hold rises); the same for every preemptable class.
+  reg [17:0] frag_oct_q;
+  reg [19:0] frag_need_q;
+
+  always @(posedge clk) begin
+    frag_oct_q  <= {4'd0, VG_TSEL_GB_MINFRAG_OCT} + back_pre_q;
+    frag_need_q <= oct_ns(frag_oct_q, fast, margin);
   end
 
   genvar gc;
@@ -284,21 +409,12 @@ module vg_tsel_gb #(
       wire [13:0] len_pad = (len < VG_TSEL_GB_MIN_LEN) ? VG_TSEL_GB_MIN_LEN : len;
       wire [17:0] full_w = unknown ? ({4'd0, max_len} + {4'd0, VG_TSEL_GB_OVH_FCS_OCT}) :
           ({4'd0, len_pad} + {4'd0, VG_TSEL_GB_OVH_OCT});
-      wire frag = pmac_map[gc] && preempt_active;
       wire [17:0] back = pmac_map[gc] ? back_pre_q : back_exp_q;
-      // Octets to ns, rounded up: x * 82 / 256 (25G) or x * 205 / 256 (10G), plus one.
-      wire [25:0] x = {8'd0, oct_q[gc]};
-      wire [25:0] m82 = (x << 6) + (x << 4) + (x << 1);
-      wire [25:0] m205 = (x << 7) + (x << 6) + (x << 3) + (x << 2) + x;
-      wire [25:0] mul = fast ? m82 : m205;
-      wire unused_mul = &{1'b0, mul[7:0]};
-      wire [20:0] ns_w = {3'd0, mul[25:8]} + 21'd1 + {5'd0, margin};
 
       always @(posedge clk) begin
         full_q[gc] <= full_w;
-        own_q[gc]  <= frag ? {4'd0, VG_TSEL_GB_MINFRAG_OCT} : full_w;
-        oct_q[gc]  <= own_q[gc] + back;
-        need_q[gc] <= (ns_w > {1'b0, NS_MAX}) ? NS_MAX : ns_w[19:0];
+        oct_q[gc]  <= full_q[gc] + back;
+        need_q[gc] <= oct_ns(oct_q[gc], fast, margin);
       end
 
       assign line_oct[gc*18+:18] = full_q[gc];
@@ -317,13 +433,17 @@ module vg_tsel_gb #(
       reg     [19:0] close;
       reg            ext_ok;
       reg            reach;
+      reg            seen;
       integer        k_r;
 
-      // The extension holds when the run of open segments reaches a segment open to the end.
+      // The extension holds when the run of open segments reaches a segment open to the end;
+      // seen: the run ends at a used segment with the gate closed (close is that close).
       always @* begin
         ext_ok = 1'b0;
         reach  = 1'b1;
+        seen   = 1'b0;
         for (k_r = 0; k_r < NSEG; k_r = k_r + 1) begin
+          seen   = seen || (reach && use_q[k_r] && !gates_q[k_r][gc]);
           reach  = reach && use_q[k_r] && gates_q[k_r][gc];
           ext_ok = ext_ok || (reach && sopen_q[k_r][gc]);
         end
@@ -349,13 +469,21 @@ module vg_tsel_gb #(
         end
       end
 
+      // Whole frame before the close. A preemptable class while preemption is active: the
+      // whole frame also before the earliest possible hold (no hold cuts it), or a cut by a
+      // hold known to rise: the cut ends by the close seen, the release comes after that
+      // close, and a minimum fragment behind the backlog is sent before the earliest hold.
+      wire pre_c = pmac_map[gc] && preempt_active;
+      wire whole_ok = (need_q[gc] <= close) || (ext_ok && (need_q[gc] <= ext_q[gc]));
+      wire whole_nh = (need_q[gc] <= hold_to_q) || (need_q[gc] <= hext_h_q);
+      wire cut_ok = hk_ok_q && seen && (hk_end_q <= close) && (close < rel_q);
+      wire frag_ok = (frag_need_q <= hold_to_q) || (frag_need_q <= hext_h_q);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           ok_q[gc] <= 1'b0;
         end else begin
-          ok_q[gc] <= ((need_q[gc] <= close) || (ext_ok && (need_q[gc] <= ext_q[gc]))) &&
-              (!(pmac_map[gc] && preempt_active) ||
-              (need_q[gc] <= hold_to_q) || (need_q[gc] <= hext_h_q));
+          ok_q[gc] <= pre_c ? ((whole_ok && whole_nh) || (cut_ok && frag_ok)) : whole_ok;
         end
       end
     end
