@@ -430,20 +430,23 @@ passes every class):
    (``TXMM_CTRL.HOLD`` is the software hold). This time is a lower bound of the rise (a hold
    assumed at the look-ahead end may never come).
    Known hold (same stage): a hold that will rise. The first queued Set-And-Hold-MAC segment
-   within the look-ahead (every segment from ``cur`` to it used) rises at ``H_k`` = its start
-   less ``GCL_HOLD_ADV`` (0 when that is past). It does not count when a truncated cycle cuts
+   within the look-ahead (every segment from ``cur`` to it used) raises the request once it is
+   at the head of the entry queue (the segment before it in effect) and the time has reached
+   its start less ``GCL_HOLD_ADV`` (section "List execute", hold request), so the rise ``H_k``
+   comes by the later of its start less ``GCL_HOLD_ADV`` (0 when that is past) and the start of
+   the segment before it (0 when that is ``cur``). It does not count when a truncated cycle cuts
    the segment (a segment of the current cycle after one that does not end before the next
    cycle start; its hold never rises) or while a change is pending (ConfigPending when the
    times are sampled: a switch could cut it). From it, registered: the cut end ``H_k +
-   T_frag``, with ``T_frag`` the minimum fragment, 84 octets, in ns at the active speed plus
+   T_frag`` (as two sums, one for each of the two times, compared separately), with ``T_frag`` the minimum fragment, 84 octets, in ns at the active speed plus
    ``GCL_GB_MARGIN`` (the merge cuts a frame on the line at its first legal word after the
    rise, so its mPacket ends within a minimum fragment and its overhead; a remainder too short
    to cut is shorter still; the margin covers the path to the line); and the release ``R_k``:
    the start of the first Set-And-Release-MAC segment after the hold segment within the
    look-ahead, less ``GCL_REL_ADV``, or, when none is seen, the look-ahead end less
-   ``GCL_REL_ADV`` (a later release segment starts no earlier), 0 if negative. ``T_frag`` less
-   ``GCL_HOLD_ADV`` is precomputed from the registers (one edge behind a register write), so
-   the cut end is one add and a select.
+   ``GCL_REL_ADV`` (a later release segment starts no earlier), 0 if negative. ``T_frag`` and
+   ``T_frag`` less ``GCL_HOLD_ADV`` are precomputed from the registers (one edge behind a
+   register write), so each sum is one add (and a select).
 4. Compare (registered). An express class, or any class while preemption is not active:
    ``gb_ok[c] = frame_time[c] <= time_to_close[c]``. A preemptable class while
    ``txmm_preempt_active`` passes in either of two ways:
@@ -481,9 +484,10 @@ with ``ext_q`` in parallel with the compare against the run's end. The hold exte
 add in stage 1 (``to_nxt + first_hold``), the subtract of the advance in stage 3 and a third
 compare in stage 4. The known hold adds per segment three flags in stage 1 (release, current
 cycle, ends before the next start), in stage 3 a select chain over the five segments, one add
-(the cut end) and one subtract (the release), and per class in stage 4 the seen flag (an AND-OR
-over the five segments, beside the run's reach) and four compares, all in parallel with the
-others (cut end and release against the run's end, frame time against the two times to hold);
+(the two cut-end sums, in parallel) and one subtract (the release), and per class in stage 4
+the seen flag (an AND-OR over the five segments, beside the run's reach) and five compares, all
+in parallel with the others (the two cut ends and the release against the run's end, the frame
+time against the two times to hold);
 the fragment time is one add and one conversion for all classes. The summary is 61 bits per
 class and 61 hold bits per list (captured and operational copies: 1098 flops on the gateway,
 366 on the sensor port). The results are not used for

@@ -6,14 +6,14 @@
 // the next cycle's first close, at most VG_TSEL_LEAD_NS. Frame time (N1 to N3): line octets
 // of the head frame plus the backlog ahead of it, in ns at the active speed, plus GB_MARGIN.
 // Time to hold (H): lower bound of the hold request's rise (zero while it is high); a hold
-// known to rise (a queued Set-And-Hold-MAC segment) with the end of a cut after it and its
-// release. Compare (G2): gb_ok[c] = frame time <= time to close; a preemptable class while
-// preemption is active also <= time to hold, or else a cut at the known hold ends by a close
-// seen in the look-ahead, its release comes after that close and a minimum fragment behind
-// the backlog fits before the time to hold. Results are ignored VG_TSEL_GB_SETTLE cycles after a grant, in the cycle of a
-// map or preempt_active change and VG_TSEL_GB_SETTLE after, in the first gated cycle after a
-// gap and VG_TSEL_GB_GAP_SETTLE after; all pass while not running. hold_req (effective hold)
-// with preemption active fails preemptable classes at once. line_oct: full octets (N1).
+// known to rise (a queued Set-And-Hold-MAC segment), the end of a cut after it, its release.
+// Compare (G2): gb_ok[c] = frame time <= time to close; a preemptable class while preemption
+// is active also <= time to hold, or else a cut at the known hold ends by a close seen in the
+// look-ahead, its release comes after that close and a minimum fragment behind the backlog
+// fits before the time to hold. Results are ignored VG_TSEL_GB_SETTLE cycles after a grant,
+// in the cycle of a map or preempt_active change and VG_TSEL_GB_SETTLE after, in the first
+// gated cycle after a gap and VG_TSEL_GB_GAP_SETTLE after; all pass while not running.
+// hold_req with preemption active fails preemptable classes at once. line_oct: octets (N1).
 // Latency: G1 and G2 two edges (time to hold: G1, H, G2); N1 to N3 three edges. Handshakes: none.
 module vg_tsel_gb #(
   parameter integer NUM_CLASSES = 8,
@@ -274,15 +274,18 @@ module vg_tsel_gb #(
   // H: hold known to rise before a close, for the frame time of a preemptable class
   // ---------------------------------------------------------------------------------------
   // The first Set-And-Hold-MAC segment within the look-ahead (every segment before it used)
-  // is a hold known to rise: at its start less HOLD_ADV (hk_rise, zero if already passed).
-  // Not when a truncated cycle cuts it (a current-cycle segment after one that reaches the next
-  // start: its hold never rises) nor while a change is pending (a switch could cut it). The
-  // merge cuts a preemptable frame on the line at the first legal word after the rise, so its
-  // mPacket ends within a minimum fragment and its overhead (MINFRAG_OCT, as ns at the active
-  // speed, plus GB_MARGIN for the pipeline to the line) after it: hk_end_q. The request stays
-  // up until the release of the first Set-And-Release-MAC segment after the hold segment
-  // (its start less REL_ADV), or at least until the look-ahead end less REL_ADV when none is
-  // seen: rel_q. The compare (G2) counts the frame as cut only for a close between the two.
+  // is a hold known to rise. List execute raises the request when that segment is at the head
+  // of its queue (the segment before it in effect) and the time has reached its start less
+  // HOLD_ADV, so the rise comes by the later of that time (zero if passed) and the start of the
+  // segment before it. Not when a truncated cycle cuts the segment (a current-cycle segment
+  // after one that reaches the next start: its hold never rises), nor while a change is
+  // pending (a switch could cut it). The merge cuts a preemptable frame on the line at the
+  // first legal word after the rise, so its mPacket ends within a minimum fragment and its
+  // overhead (MINFRAG_OCT in ns at the active speed, plus GB_MARGIN for the pipeline to the
+  // line) after it: hk_end_q and pv_end_q, one for each of the two times. The request stays up
+  // until the release of the first Set-And-Release-MAC segment after the hold segment (its
+  // start less REL_ADV), or at least until the look-ahead end less REL_ADV when none is seen:
+  // rel_q. The compare (G2) counts the frame as cut only for a close between the two.
   localparam [31:0] MF_NS_25G = (VG_TSEL_GB_MINFRAG_OCT * 82) / 256 + 1;
   localparam [31:0] MF_NS_10G = (VG_TSEL_GB_MINFRAG_OCT * 205) / 256 + 1;
 
@@ -299,6 +302,7 @@ module vg_tsel_gb #(
   end
 
   reg     [19:0] hk_s;  // start of the first hold segment
+  reg     [19:0] pv_s;  // start of the segment before it
   reg     [19:0] hr_s;  // start of the first release segment after it, or the look-ahead end
   reg            hk_f;
   reg            hk_cut;
@@ -308,6 +312,7 @@ module vg_tsel_gb #(
 
   always @* begin
     hk_s    = 20'd0;
+    pv_s    = 20'd0;
     hr_s    = ttc_q[0];
     hk_f    = 1'b0;
     hk_cut  = 1'b0;
@@ -323,6 +328,7 @@ module vg_tsel_gb #(
         if (!hk_f && shold_q[k_k]) begin
           hk_f   = 1'b1;
           hk_s   = ttc_q[k_k-1];
+          pv_s   = (k_k >= 2) ? ttc_q[k_k-2] : 20'd0;
           hk_cut = scc_q[k_k] && !sbef_q[k_k-1];
         end else if (hk_f && !hr_f && srel_q[k_k]) begin
           hr_f = 1'b1;
@@ -333,15 +339,18 @@ module vg_tsel_gb #(
   end
 
   reg  [19:0] hk_end_q;
+  reg  [19:0] pv_end_q;
   reg  [19:0] rel_q;
   reg         hk_ok_q;
   wire        hk_past = hk_s < {4'd0, hold_adv};  // the rise is due now
   wire [21:0] hk_sum = {2'd0, hk_s} + {{3{mf_adv_q[18]}}, mf_adv_q};
   wire [21:0] hk_end = hk_past ? {4'd0, mf_q} : hk_sum;
+  wire [20:0] pv_end = {1'b0, pv_s} + {3'd0, mf_q};
   wire [20:0] hr_sub = {1'b0, hr_s} - {5'd0, rel_adv};
 
   always @(posedge clk) begin
     hk_end_q <= (hk_end > {2'd0, NS_MAX}) ? NS_MAX : hk_end[19:0];
+    pv_end_q <= (pv_end > {1'b0, NS_MAX}) ? NS_MAX : pv_end[19:0];
     rel_q    <= hr_sub[20] ? 20'd0 : hr_sub[19:0];
   end
 
@@ -476,7 +485,8 @@ module vg_tsel_gb #(
       wire pre_c = pmac_map[gc] && preempt_active;
       wire whole_ok = (need_q[gc] <= close) || (ext_ok && (need_q[gc] <= ext_q[gc]));
       wire whole_nh = (need_q[gc] <= hold_to_q) || (need_q[gc] <= hext_h_q);
-      wire cut_ok = hk_ok_q && seen && (hk_end_q <= close) && (close < rel_q);
+      wire cut_ok = hk_ok_q && seen && (hk_end_q <= close) && (pv_end_q <= close) &&
+          (close < rel_q);
       wire frag_ok = (frag_need_q <= hold_to_q) || (frag_need_q <= hext_h_q);
 
       always @(posedge clk or negedge rst_n) begin
