@@ -62,6 +62,9 @@ txmm_cfg_hold                       in   1      software hold (``TXMM_CTRL.HOLD`
                                                 the effective hold (section "Guard band")
 txmm_exp_done                       in   1      express context frame finished at the merge
 txmm_pre_done                       in   1      preemptable context frame finished at the merge
+txmm_exp_ret                        in   1      express context return pulse (no grant decided
+                                                for the context in its cycle)
+txmm_pre_ret                        in   1      preemptable context return pulse
 **mPacket words, txmm to txfr**
 txmm_valid                          in   1      word valid
 txfr_ready                          in   1      framer takes the word: sent when both are high
@@ -399,17 +402,18 @@ passes every class):
    time above the list's sum holds the last entry to the cycle end, which the rule already
    assumes (the last entry's gate then decides ``last_close``).
 2. Frame time. Octets on the line: ``max(len, 60) + 24`` (FCS, preamble and SFD, IPG) for a known
-   head length, ``pwr_max_len + 20`` for a cut-through frame of unknown length; a preemptable
-   class while ``txmm_preempt_active`` counts only the minimum fragment, 84 octets (64 with the
-   mCRC, preamble, IPG), since the hold at its gate close lets the merge cut the frame. Added:
-   the backlog of its context (octets of frames granted to it and not finished, from
+   head length, ``pwr_max_len + 20`` for a cut-through frame of unknown length, for every
+   class (a preemptable one too: step 4 says when a hold cut counts instead). Added: the
+   backlog of its context (octets of frames granted to it and not finished, from
    ``vg_tsel_ctxq``); for an express class the preemptable backlog when preemption is not
    active, or 152 octets (a minimum fragment plus a remainder that cannot be cut, mCRC and IPG)
    when it is and the preemptable context has a frame; for a preemptable class the express
    backlog (express frames go first at a frame boundary). Conversion to ns by shifts and adds,
    rounded up: octets x 82 / 256 + 1 at 25G (0.32 ns per octet), x 205 / 256 + 1 at 10G
    (0.8 ns per octet); plus ``GCL_GB_MARGIN`` ns (the selector-to-line latency and the
-   pipeline delay of these stages).
+   pipeline delay of these stages). In parallel, one fragment time for all preemptable
+   classes: the minimum fragment, 84 octets (64 with the mCRC, preamble, IPG), behind the
+   preemptable class's backlog, converted the same way (``frag_need_q``).
 3. Time to hold (registered after stage 1, class-independent): the time from now to the rise
    of the hold request. A queued Set-And-Hold-MAC segment starts at the end of the segment
    before it, and the request rises ``GCL_HOLD_ADV`` ns earlier; the first such segment within
@@ -423,15 +427,54 @@ passes every class):
    under the same conditions (no change pending, next start valid) and for the same reason; the
    compare takes both times in parallel. Zero while the effective hold is high:
    ``tsel_hold_req || txmm_cfg_hold``, the hold request that the merge follows
-   (``TXMM_CTRL.HOLD`` is the software hold).
-4. Compare (registered): ``gb_ok[c] = frame_time[c] <= time_to_close[c]``, and for a
-   preemptable class while ``txmm_preempt_active`` also ``frame_time[c] <= time_to_hold``. A
-   preemptable frame that has not started on the line when the hold rises waits for the release,
-   which comes ``GCL_REL_ADV`` ns before its Set-And-Release-MAC entry, possibly while its gate is
-   still closed; so no preemptable frame is granted while the hold is requested or too late to
-   start before it. A preemptable frame on the line when the hold rises is cut by the merge; its
-   continuation after the release is not a new frame start. The time to hold is one edge older
-   than the time to close at the compare; ``GCL_GB_MARGIN`` covers it.
+   (``TXMM_CTRL.HOLD`` is the software hold). This time is a lower bound of the rise (a hold
+   assumed at the look-ahead end may never come).
+   Known hold (same stage): a hold that will rise. The first queued Set-And-Hold-MAC segment
+   within the look-ahead (every segment from ``cur`` to it used) raises the request once it is
+   at the head of the entry queue (the segment before it in effect) and the time has reached
+   its start less ``GCL_HOLD_ADV`` (section "List execute", hold request), so the rise ``H_k``
+   comes by the later of its start less ``GCL_HOLD_ADV`` (0 when that is past) and the start of
+   the segment before it (0 when that is ``cur``). It does not count when a truncated cycle cuts
+   the segment (a segment of the current cycle after one that does not end before the next
+   cycle start; its hold never rises) or while a change is pending (ConfigPending when the
+   times are sampled: a switch could cut it). From it, registered: the cut end ``H_k +
+   T_frag`` (as two sums, one for each of the two times, compared separately), with ``T_frag`` the minimum fragment, 84 octets, in ns at the active speed plus
+   ``GCL_GB_MARGIN`` (the merge cuts a frame on the line at its first legal word after the
+   rise, so its mPacket ends within a minimum fragment and its overhead; a remainder too short
+   to cut is shorter still; the margin covers the path to the line); and the release ``R_k``:
+   the start of the first Set-And-Release-MAC segment after the hold segment within the
+   look-ahead, less ``GCL_REL_ADV``, or, when none is seen, the look-ahead end less
+   ``GCL_REL_ADV`` (a later release segment starts no earlier), 0 if negative. ``T_frag`` and
+   ``T_frag`` less ``GCL_HOLD_ADV`` are precomputed from the registers (one edge behind a
+   register write), so each sum is one add (and a select).
+4. Compare (registered). An express class, or any class while preemption is not active:
+   ``gb_ok[c] = frame_time[c] <= time_to_close[c]``. A preemptable class while
+   ``txmm_preempt_active`` passes in either of two ways:
+
+   * whole frame: ``frame_time[c] <= time_to_close[c]`` and ``frame_time[c] <= time_to_hold``
+     (no hold can rise before the frame has left, so it is not cut and its whole time counts);
+   * hold cut: the known hold counts, the gate's close is seen in the look-ahead (the run of
+     open segments from ``cur`` ends at a used segment with the gate of c closed; that close is
+     ``close[c]``), ``H_k + T_frag <= close[c]`` (the cut ends inside the window),
+     ``close[c] < R_k`` (the continuation waits for a release after the close), and the
+     fragment time behind the backlog (stage 2) ``<= time_to_hold`` (the frame has started and
+     sent a minimum fragment when the hold rises).
+
+   Otherwise the frame waits: a preemptable frame counts its whole length unless a hold rises
+   early enough before its gate's close for the merge to cut it inside the window (the time
+   to hold plus a minimum fragment and its overhead within the time to close). A list that
+   closes a preemptable class's gate without a Set-And-Hold-MAC entry far enough before the
+   close therefore keeps every frame of that class whole in its window; a frame that does not
+   fit waits for the next window. A preemptable frame that has not started on the line when the
+   hold rises waits for the release, which comes ``GCL_REL_ADV`` ns before its
+   Set-And-Release-MAC entry, possibly while its gate is still closed; so no preemptable frame
+   is granted while the hold is requested or too late to start before it. A preemptable frame
+   on the line when the hold rises is cut by the merge; its continuation after the release is
+   not a new frame start. A gate closing or a list switch while a fragment is in flight: the
+   fragment finishes under the merge's rules (the selector cuts nothing); the rules above
+   grant only frames that end before the close, whole or at a hold cut, and the hold cut is
+   not used while a switch is pending. The time to hold is one edge older than the time to
+   close at the compare; ``GCL_GB_MARGIN`` covers it.
 
 Stages 1 and 2 run in parallel, 3 after 1, 4 after them. The extension adds to stage 1, per
 class, one add (``to_nxt + first_close``) and a compare with the lead, and per segment and class
@@ -439,12 +482,23 @@ one 30-bit compare of the end offset with ``last_close`` (registered: ``ext_q``,
 stage 4 forms the run's reach with an AND-OR over the five segments and compares the frame time
 with ``ext_q`` in parallel with the compare against the run's end. The hold extension adds one
 add in stage 1 (``to_nxt + first_hold``), the subtract of the advance in stage 3 and a third
-compare in stage 4. The summary is 61 bits per
+compare in stage 4. The known hold adds per segment three flags in stage 1 (release, current
+cycle, ends before the next start), in stage 3 a select chain over the five segments, one add
+(the two cut-end sums, in parallel) and one subtract (the release), and per class in stage 4
+the seen flag (an AND-OR over the five segments, beside the run's reach) and five compares, all
+in parallel with the others (the two cut ends and the release against the run's end, the frame
+time against the two times to hold);
+the fragment time is one add and one conversion for all classes. The summary is 61 bits per
 class and 61 hold bits per list (captured and operational copies: 1098 flops on the gateway,
 366 on the sensor port). The results are not used for
-``VG_TSEL_GB_SETTLE`` (six) cycles after any grant, map change, change of ``txmm_preempt_active`` or schedule start
-(``settle_q``), since the head lengths and backlogs they came from are then stale (head length
-to result: four edges). ``tsel_gate_open[c]`` = operational gate
+``VG_TSEL_GB_SETTLE`` (six) cycles after any grant, map change, change of ``txmm_preempt_active``
+or schedule start (``settle_q``), since the head lengths and backlogs they came from are then
+stale (head length to result: four edges). A map change or a change of ``txmm_preempt_active``
+is seen in the first cycle with the new value, and the results of that cycle were formed
+before it: they are masked in that cycle as well (``fresh_chg``, a compare of registers against
+the inputs), and by ``settle_q`` from the next. After a gap of the gated clock (section
+"Power"), the first gated cycle is masked the same way and ``settle_q`` is set to
+``VG_TSEL_GB_GAP_SETTLE`` (three) unless it holds more. ``tsel_gate_open[c]`` = operational gate
 state of c and (``gb_ok[c]`` or not running) and not ``held[c]``: the gate is open for the head
 frame.
 
@@ -683,8 +737,15 @@ of four lines no more than six frames can be outstanding, so it is never reached
 
 Priority encoder per MAC: a one-hot vector of the highest set bit and its index by an OR of the
 one-hot bits. Grant register per context X: ``tsel_X_grant`` rises at the edge after a cycle in
-which ``pwr_tx_en`` is high, ``pwr_q_stop_tx`` low, ``txq_X_busy`` is low, the context's own grant is not high, its
-FIFO is not full and ``elig_X`` is not zero; ``tsel_X_class`` takes the encoder output.
+which ``pwr_tx_en`` is high, ``pwr_q_stop_tx`` low, ``txq_X_busy`` is low, the context's
+return pulse ``txmm_X_ret`` is low, the context's own grant is not high, its FIFO is not full
+and ``elig_X`` is not zero; ``tsel_X_class`` takes the encoder output. The return term: the
+merge's return pulse (a register of txmm) is high in cycle ``r`` and txq raises ``txq_X_busy``
+at the edge that ends ``r``, the edge on which a grant decided in ``r`` would rise; so no grant
+is decided for that context in ``r``, and every grant finds ``txq_X_busy`` low in its own
+cycle and in its decision cycle (interface page, "txq and tsel"). A grant decided in ``r - 1``
+rises in ``r`` and is taken by the context before its return (TX queue manager page,
+"Frames that have not started", step 2).
 
 Eligibility: ``elig = txq_q_nonempty & ~rxm_pause & tsel_gate_open & tsel_credit_ok``, with
 ``tsel_credit_ok`` the shapers' sign and reservation terms (section "Credit-based shapers").
@@ -783,10 +844,27 @@ gap flag ``run_gap_q``              ungated register, 1 in the cycle after one w
 ==================================  =======================================================
 
 The selection's view of the list while stopped. The guard band's stage registers hold the
-times of the cycle before the stop; after it they are stale. ``run_gap_q`` restarts the
-guard band's settle count (``VG_TSEL_GB_SETTLE``, as after a grant), so while the schedule runs
-no class is granted until the look-ahead has passed through the stages again; the gate states
-themselves are read from the ungated part in the first cycle.
+values of the last gated edge before the stop: the times to close and to hold, the frame times
+(from the head lengths, backlogs, map and ``txmm_preempt_active`` of then) and the results
+``ok_q``; after a gap all are stale, while the look-ahead, the times ``e`` and ``to_nxt`` and
+the head lengths are current. In the first gated cycle after a gap (``run_gap_q``) the guard
+band passes no class while the schedule runs, and its settle count is set to
+``VG_TSEL_GB_GAP_SETTLE`` (three, unless it holds more), so no result is used until every stage
+has been refilled from inputs of that cycle or later: with ``t`` the first gated cycle, the
+times to close are current from ``t + 1``, the times to hold from ``t + 2``, the frame times
+from ``t + 3``, and ``ok_q`` from ``t + 4``, the first cycle whose results are used. A grant after
+a gap with the schedule running is therefore decided in ``t + 4`` at the earliest and rises in
+``t + 5``: four cycles later than the stale decision in ``t`` that was possible before, and three
+cycles earlier than the full settle count (six, ``t + 7``) that followed it. With no schedule
+running the guard band passes every class and a gap adds no cycle. The other terms of the
+first gated cycle's decision are current: the gate states, the hold, the pause and queue
+levels are read from the ungated part and the other units; the context FIFOs are empty and the
+grant registers low (the idle rule); the shapers are at rest when the clock stops (section
+"Idle rule": no reservation, ``res_ok`` high, and a credit that would not change), so their
+reservation term is that of the rest, and their credits, frozen at the stop, are current:
+a credit changes only on a charge (none while stopped), with its gate open (a shaper at rest
+with its gate open has a zero credit and nothing waiting) or when its gate opens, and the wake
+term runs the gated part at every gate change of a class with a non-zero credit.
 
 Signals to ungated or other-gate logic. ``tsel_exp_grant``, ``tsel_pre_grant`` (to txq, whose
 clock may run while this one is stopped) and ``tsel_rb_ack`` (to the ungated bridge) are their
@@ -830,7 +908,13 @@ does not keep the selector open; the wake term reopens it when it can.
 Wake term. ``tsel_tx_wake`` is combinational from registers of the ungated part and from
 levels of txq, rxmac and pwr: a class has a queued frame, its gate is open, it is not paused
 and ``pwr_tx_en`` is high; or the gate state of a class with a queued frame changed in the
-last cycle (so that a paused shaped class starts accruing idleSlope). Both terms are off while
+last cycle (so that a paused shaped class starts accruing idleSlope); or the gate state of a
+class changed whose enabled shaper has a non-zero credit (``credit_nz`` of the shapers, a
+register of the gated part registered from the credit, read as a level while the clock is
+stopped): a shaper may be at rest with its gate closed and its credit frozen at any value,
+and when the gate opens the credit moves (a negative one recovers towards zero, a positive one
+with nothing queued goes to zero), so the gated part runs and the credit that a later frame
+meets is the one the rules give, not the one of the stop. Both terms are off while
 ``pwr_q_stop_tx``. Because a grant can be decided only in a cycle in which the first term
 holds, pwr keeps the clock running in the next cycle, and the grant's one-cycle pulse always
 meets the edge that ends it. A shaper loses the idleSlope of the wake latency (two cycles)
@@ -891,7 +975,8 @@ The bound checkers (``dv/sva``) are written from this list.
   and either an unknown head length (of the cycle before) or a credit below 8 x reservation x
   the factor (``(1 - idleSlope / portRate) x 2^16``, registered, divided by 2^16) bits. The selector's ``tsel_credit_ok`` is ``credit_ok & res_ok``.
 * Grants: each ``tsel_X_grant`` is one cycle, never in two consecutive cycles, never while
-  ``txq_X_busy``, ``pwr_tx_en`` low or ``pwr_q_stop_tx`` high; the one-hot select of each
+  ``txq_X_busy``, ``pwr_tx_en`` low or ``pwr_q_stop_tx`` high, never in the cycle after a
+  return pulse ``txmm_X_ret``; the one-hot select of each
   priority encoder has at most one bit, and ``tsel_X_class`` is its index.
 
 Latency and timing
@@ -984,7 +1069,8 @@ Deviations from the interface page and the standard
 ----------------------------------------------------
 
 * ``txq_q_head_len`` is used by the guard band and by the shapers' reservation;
-  ``tsel_hold_req``, ``txmm_exp_done`` and ``txmm_pre_done`` as on the interface page.
+  ``tsel_hold_req``, ``txmm_exp_done``, ``txmm_pre_done``, ``txmm_exp_ret`` and
+  ``txmm_pre_ret`` as on the interface page.
 * The standard's transmitAllowed (credit not negative) is decided at the start of a frame on
   the line; the selector decides at the grant, ahead of the line, and asks for a credit that
   covers the reservation of the frames granted before (section "Credit-based shapers"), so a

@@ -10,8 +10,8 @@
 // not eligible for the other, so frames of one class are never reordered by a map change.
 // Latency: inputs to grant one edge (grant and class registered).
 // Handshakes: tsel_X_grant is a one-cycle pulse, raised only for a non-empty queue, only while
-// txq_X_busy is low, pwr_tx_en high and pwr_q_stop_tx low, and never in the cycle after its
-// own grant; tsel_X_class holds the granted class until the next grant.
+// txq_X_busy is low, pwr_tx_en high and pwr_q_stop_tx low, never in the cycle after its own
+// grant or after a return pulse txmm_X_ret; tsel_X_class holds the class until the next grant.
 // Power: the gate control list (vg_tsel_gcl) runs on clk_core_aon, the rest on the gated
 // clk_core; tsel_idle is registered there; the pulses to ungated or other-gate logic (grants,
 // rb_ack) are ANDed with pwr_run_tsel.
@@ -50,6 +50,9 @@ module vg_tsel #(
   input  wire                      txmm_cfg_hold,
   input  wire                      txmm_exp_done,
   input  wire                      txmm_pre_done,
+  // Return pulses from txmm: the context returns its frames that have not started
+  input  wire                      txmm_exp_ret,
+  input  wire                      txmm_pre_ret,
   // mPacket word stream, txmm to txfr (observed for the shapers)
   input  wire                      txmm_valid,
   input  wire                      txfr_ready,
@@ -250,6 +253,7 @@ module vg_tsel #(
   wire [     29:0] last_hold;
   wire [     29:0] first_hold;
   wire             run_gap;
+  wire [   NC-1:0] cbs_credit_nz;  // from the shapers, below
 
   vg_tsel_gcl #(
     .NUM_CLASSES(NC),
@@ -323,6 +327,7 @@ module vg_tsel #(
     .no_hold       (no_hold),
     .last_hold     (last_hold),
     .first_hold    (first_hold),
+    .cbs_credit_nz (cbs_credit_nz),
     .tsel_tx_wake  (tsel_tx_wake),
     .run_gap_q     (run_gap)
   );
@@ -414,6 +419,7 @@ module vg_tsel #(
     .first_hold    (first_hold),
     .hold_req      (hold_eff),
     .hold_adv      (hold_adv),
+    .rel_adv       (rel_adv),
     .head_len      (txq_q_head_len),
     .pmac_map      (pmac_map),
     .preempt_active(txmm_preempt_active),
@@ -423,7 +429,8 @@ module vg_tsel #(
     .speed_25g     (pwr_speed_25g),
     .max_len       (pwr_max_len),
     .margin        (gb_margin),
-    .grant_any     (exp_grant_q || pre_grant_q || run_gap),
+    .grant_any     (exp_grant_q || pre_grant_q),
+    .gap           (run_gap),
     .gb_ok         (gb_ok),
     .line_oct      (line_oct)
   );
@@ -472,7 +479,8 @@ module vg_tsel #(
     .credit_ok      (cbs_sign_ok),
     .res_ok         (cbs_res_ok),
     .credit_rd      (cbs_credit),
-    .rest           (cbs_rest)
+    .rest           (cbs_rest),
+    .credit_nz      (cbs_credit_nz)
   );
 
   // ---------------------------------------------------------------------------------------
@@ -551,11 +559,13 @@ module vg_tsel #(
   // ---------------------------------------------------------------------------------------
   // Grants
   // ---------------------------------------------------------------------------------------
-  // pwr_q_stop_tx (quiesce drain): no new grant; a granted frame goes on.
-  wire grant_exp_d = pwr_tx_en && !pwr_q_stop_tx && !txq_exp_busy && !exp_grant_q &&
-      !full_exp && (elig_exp != {NC{1'b0}});
-  wire grant_pre_d = pwr_tx_en && !pwr_q_stop_tx && !txq_pre_busy && !pre_grant_q &&
-      !full_pre && (elig_pre != {NC{1'b0}});
+  // pwr_q_stop_tx (quiesce drain): no new grant; a granted frame goes on. A return pulse
+  // (txmm_X_ret, registered in txmm) raises txq_X_busy at the edge that ends its cycle, the edge
+  // a grant decided in that cycle would rise on: no grant is decided for the context then.
+  wire grant_exp_d = pwr_tx_en && !pwr_q_stop_tx && !txq_exp_busy && !txmm_exp_ret &&
+      !exp_grant_q && !full_exp && (elig_exp != {NC{1'b0}});
+  wire grant_pre_d = pwr_tx_en && !pwr_q_stop_tx && !txq_pre_busy && !txmm_pre_ret &&
+      !pre_grant_q && !full_pre && (elig_pre != {NC{1'b0}});
 
   always @(posedge clk_core or negedge dp_rst_core_n) begin
     if (!dp_rst_core_n) begin
