@@ -482,13 +482,14 @@ one 30-bit compare of the end offset with ``last_close`` (registered: ``ext_q``,
 stage 4 forms the run's reach with an AND-OR over the five segments and compares the frame time
 with ``ext_q`` in parallel with the compare against the run's end. The hold extension adds one
 add in stage 1 (``to_nxt + first_hold``), the subtract of the advance in stage 3 and a third
-compare in stage 4. The known hold adds per segment three flags in stage 1 (release, current
-cycle, ends before the next start), in stage 3 a select chain over the five segments, one add
-(the two cut-end sums, in parallel) and one subtract (the release), and per class in stage 4
-the seen flag (an AND-OR over the five segments, beside the run's reach) and five compares, all
-in parallel with the others (the two cut ends and the release against the run's end, the frame
-time against the two times to hold);
-the fragment time is one add and one conversion for all classes. The summary is 61 bits per
+compare in stage 4. The known hold adds per segment two flags in stage 1 (release, current cycle) and the
+registered time to the next start; in stage 3, per segment and in parallel, the two cut-end
+sums, the release (end less ``GCL_REL_ADV``) and the compare of the segment's time with the
+time to the next start (the truncation test), then a select chain over the five segments that
+picks them (no add after the chain); per class in stage 4 the seen flag (an AND-OR over the
+five segments, beside the run's reach) and five compares, all in parallel with the others (the
+two cut ends and the release against the run's end, the frame time against the two times to
+hold); the fragment time is one add and one conversion for all classes. The summary is 61 bits per
 class and 61 hold bits per list (captured and operational copies: 1098 flops on the gateway,
 366 on the sensor port). The results are not used for
 ``VG_TSEL_GB_SETTLE`` (six) cycles after any grant, map change, change of ``txmm_preempt_active``

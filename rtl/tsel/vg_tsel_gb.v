@@ -105,7 +105,7 @@ module vg_tsel_gb #(
   reg  [NSEG-1:0] shold_q;  // segment is a Set-And-Hold-MAC entry
   reg  [NSEG-1:0] srel_q;  // segment is a Set-And-Release-MAC entry
   reg  [NSEG-1:0] scc_q;  // segment is of the current cycle
-  reg  [NSEG-1:0] sbef_q;  // segment ends before the next start
+  reg  [    19:0] tb_q;  // time to the next start, saturated
   reg             npend_q;  // no change pending at the sample
   wire [NSEG-1:0] s_hold;
   wire [NSEG-1:0] s_rel;
@@ -144,7 +144,6 @@ module vg_tsel_gb #(
         ttc_q[gs]   <= sat20(ttc_w);
         gates_q[gs] <= s_gates[gs];
         scc_q[gs]   <= s_cur_cycle[gs];
-        sbef_q[gs]  <= !s_last[gs] && (to_end < {1'b0, tb});
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -216,6 +215,7 @@ module vg_tsel_gb #(
   always @(posedge clk) begin
     hext_q  <= (pending || !tb_ok) ? 20'd0 : to_hext;
     npend_q <= !pending;
+    tb_q    <= sat20({1'b0, tb});
   end
 
   // ---------------------------------------------------------------------------------------
@@ -301,9 +301,30 @@ module vg_tsel_gb #(
     mf_adv_q <= {1'b0, mf_w} - {3'd0, hold_adv};
   end
 
-  reg     [19:0] hk_s;  // start of the first hold segment
-  reg     [19:0] pv_s;  // start of the segment before it
-  reg     [19:0] hr_s;  // start of the first release segment after it, or the look-ahead end
+  // Every candidate is formed per segment in parallel (the cut ends and the release of a hold
+  // or release segment at each place), and the select chain below picks them: no add after
+  // the chain.
+  wire [20:0] hk_end_c[0:NSEG-1];  // cut end from the hold segment's start less the advance
+  wire [20:0] pv_end_c[0:NSEG-1];  // cut end from the start of the segment before it
+  wire [19:0] rel_c   [0:NSEG-1];  // end of the segment less the release advance, 0 if negative
+
+  generate
+    for (gs = 0; gs < NSEG; gs = gs + 1) begin : g_hk
+      // Candidates for a hold segment at place gs + 1 (start ttc_q[gs]) and gs + 2.
+      wire        past = ttc_q[gs] < {4'd0, hold_adv};  // the rise is due now
+      wire [21:0] sum = {2'd0, ttc_q[gs]} + {{3{mf_adv_q[18]}}, mf_adv_q};
+      wire [20:0] rsub = {1'b0, ttc_q[gs]} - {5'd0, rel_adv};
+      wire        unused_sum = &{1'b0, sum[21]};
+
+      assign hk_end_c[gs] = past ? {3'd0, mf_q} : sum[20:0];
+      assign pv_end_c[gs] = {1'b0, ttc_q[gs]} + {3'd0, mf_q};
+      assign rel_c[gs]    = rsub[20] ? 20'd0 : rsub[19:0];
+    end
+  endgenerate
+
+  reg     [20:0] hk_end_s;
+  reg     [20:0] pv_end_s;
+  reg     [19:0] rel_s;
   reg            hk_f;
   reg            hk_cut;
   reg            hr_f;
@@ -311,47 +332,42 @@ module vg_tsel_gb #(
   integer        k_k;
 
   always @* begin
-    hk_s    = 20'd0;
-    pv_s    = 20'd0;
-    hr_s    = ttc_q[0];
-    hk_f    = 1'b0;
-    hk_cut  = 1'b0;
-    hr_f    = 1'b0;
-    la_stop = !use_q[0];
+    hk_end_s = 21'd0;
+    pv_end_s = {3'd0, mf_q};
+    rel_s    = rel_c[0];
+    hk_f     = 1'b0;
+    hk_cut   = 1'b0;
+    hr_f     = 1'b0;
+    la_stop  = !use_q[0];
     for (k_k = 1; k_k < NSEG; k_k = k_k + 1) begin
       if (!la_stop && !use_q[k_k]) begin
         la_stop = 1'b1;
       end else if (!la_stop) begin
         if (!hr_f) begin
-          hr_s = ttc_q[k_k];
+          rel_s = rel_c[k_k];
         end
         if (!hk_f && shold_q[k_k]) begin
-          hk_f   = 1'b1;
-          hk_s   = ttc_q[k_k-1];
-          pv_s   = (k_k >= 2) ? ttc_q[k_k-2] : 20'd0;
-          hk_cut = scc_q[k_k] && !sbef_q[k_k-1];
+          hk_f     = 1'b1;
+          hk_end_s = hk_end_c[k_k-1];
+          pv_end_s = (k_k >= 2) ? pv_end_c[k_k-2] : {3'd0, mf_q};
+          hk_cut   = scc_q[k_k] && (ttc_q[k_k-1] >= tb_q);
         end else if (hk_f && !hr_f && srel_q[k_k]) begin
-          hr_f = 1'b1;
-          hr_s = ttc_q[k_k-1];
+          hr_f  = 1'b1;
+          rel_s = rel_c[k_k-1];
         end
       end
     end
   end
 
-  reg  [19:0] hk_end_q;
-  reg  [19:0] pv_end_q;
-  reg  [19:0] rel_q;
-  reg         hk_ok_q;
-  wire        hk_past = hk_s < {4'd0, hold_adv};  // the rise is due now
-  wire [21:0] hk_sum = {2'd0, hk_s} + {{3{mf_adv_q[18]}}, mf_adv_q};
-  wire [21:0] hk_end = hk_past ? {4'd0, mf_q} : hk_sum;
-  wire [20:0] pv_end = {1'b0, pv_s} + {3'd0, mf_q};
-  wire [20:0] hr_sub = {1'b0, hr_s} - {5'd0, rel_adv};
+  reg [20:0] hk_end_q;
+  reg [20:0] pv_end_q;
+  reg [19:0] rel_q;
+  reg        hk_ok_q;
 
   always @(posedge clk) begin
-    hk_end_q <= (hk_end > {2'd0, NS_MAX}) ? NS_MAX : hk_end[19:0];
-    pv_end_q <= (pv_end > {1'b0, NS_MAX}) ? NS_MAX : pv_end[19:0];
-    rel_q    <= hr_sub[20] ? 20'd0 : hr_sub[19:0];
+    hk_end_q <= hk_end_s;
+    pv_end_q <= pv_end_s;
+    rel_q    <= rel_s;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -485,8 +501,8 @@ module vg_tsel_gb #(
       wire pre_c = pmac_map[gc] && preempt_active;
       wire whole_ok = (need_q[gc] <= close) || (ext_ok && (need_q[gc] <= ext_q[gc]));
       wire whole_nh = (need_q[gc] <= hold_to_q) || (need_q[gc] <= hext_h_q);
-      wire cut_ok = hk_ok_q && seen && (hk_end_q <= close) && (pv_end_q <= close) &&
-          (close < rel_q);
+      wire cut_ok = hk_ok_q && seen && (hk_end_q <= {1'b0, close}) &&
+          (pv_end_q <= {1'b0, close}) && (close < rel_q);
       wire frag_ok = (frag_need_q <= hold_to_q) || (frag_need_q <= hext_h_q);
 
       always @(posedge clk or negedge rst_n) begin
