@@ -16,6 +16,7 @@
 `include "vg_fc_test_granted.svh"
 `include "vg_fc_test_tx_space.svh"
 `include "vg_fc_test_stats_rate.svh"
+`include "vg_fc_test_grant_ret.svh"
 
 function automatic vg_test_base make_fc_test(string name, vg_env env);
   vg_fc_test_rx_pause    t_rx;
@@ -27,10 +28,15 @@ function automatic vg_test_base make_fc_test(string name, vg_env env);
   vg_fc_test_granted     t_gr;
   vg_fc_test_tx_space    t_sp;
   vg_fc_test_stats_rate  t_sr;
+  vg_fc_test_grant_ret   t_gret;
   case (name)
     "stats_pfc_rate_25g": begin
       t_sr = new(env, name);
       return t_sr;
+    end
+    "fc_grant_ret_25g": begin
+      t_gret = new(env, name);
+      return t_gret;
     end
     "fc_tx_space_25g": begin
       t_sp = new(env, name);
