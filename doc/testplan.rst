@@ -1526,12 +1526,13 @@ pipeline on top.
        class closed 1000 ns. 105 sweep points, one per list cycle: ``PWR_CG_STATUS`` polled
        until the TSEL clock reads stopped, then one frame of the last class (200 to 900 octets
        with FCS) whose last host beat falls at an offset from -900 ns to +36 ns in 9 ns steps
-       from the latest grant time that fits (the cycle's close less the selector page's frame
-       time and ``GCL_GB_MARGIN``); the send time is corrected from the host TX monitor's
-       last-beat times. Checks: every frame wholly inside an open window of its class
-       (schedule checker); offsets reached from -800 ns or less to 0 or more; some frames in
-       the window they arrived in and some in the next; ``GCL_LATE`` 0; line and host RX
-       scoreboards.
+       from the latest start that fits in the open window (the cycle's close less the frame's
+       line time with preamble and IPG; ``GCL_GB_MARGIN``, 256 ns, covers the selector-to-line
+       latency, so the last ~300 ns of the sweep must wait for the next window); the send
+       time is corrected from the host TX monitor's last-beat times. Checks: every frame
+       wholly inside an open window of its class (schedule checker); offsets reached from
+       -800 ns or less to 0 or more; some frames in the window they arrived in and some in the
+       next; ``GCL_LATE`` 0; line and host RX scoreboards.
      - none
      - none
    * - guard band of a preemptable class, with and without a hold
@@ -1540,8 +1541,8 @@ pipeline on top.
      - Class 0 preemptable, ``MERGE_EN`` and ``VERIFY_DIS``, ``GCL_HOLD_ADV`` and
        ``GCL_REL_ADV`` 0. Phase 1: two SetGateStates entries (every gate open 6000 ns, class 0
        closed 4000 ns), 60 frames of class 0 of 1514 octets without FCS. Phase 2:
-       Set-And-Release-MAC open 5000 ns, Set-And-Hold-MAC open 1000 ns, SetGateStates class 0
-       closed 4000 ns, 60 more frames. Checks on the TX line: every mPacket of class 0 (whole
+       Set-And-Release-MAC open 4700 ns, Set-And-Hold-MAC open 1300 ns, SetGateStates class 0
+       closed 4000 ns (the hold rises inside a frame at both speeds), 60 more frames. Checks on the TX line: every mPacket of class 0 (whole
        frame, first fragment or continuation) starts and ends inside one open window of class
        0; some frames cut in phase 2; every frame whole at the line scoreboard (behind the
        mPacket checker) and at the host RX scoreboard.
@@ -1554,11 +1555,13 @@ pipeline on top.
        150 ns, then class 0 closed 30 us. One frame of 1514 octets without FCS, queued while
        the gate is closed, ends just before the close; ``CBS_CREDIT0`` read in the closed entry
        must be below -3000 bits; loCredit written 3000, the gate opens 20 us later with the
-       class idle. ``CBS_CREDIT0`` polled from 2 us before the opening to the end of the
-       recovery; each read between the model (the page's "Bounds rewritten": frozen until the
-       opening, then -loCredit, then min(-loCredit + idleSlope x t, 0)) at its start with 16
-       cycles of gate-state latency and at its end with none, within 1 bit; 0 at the end. The
-       shaper checker (``a_recover``, ``a_range``) and every other bound checker on.
+       class idle. ``CBS_CREDIT0`` polled from 2 us before the opening to 2 us after the next
+       close; each read between the model (the page's "Bounds rewritten": frozen until the
+       opening, then -loCredit, then min(-loCredit + idleSlope x t, 0) while the gate is open,
+       frozen again at the close) at its start with 16 cycles of gate-state latency and at its
+       end with none, within 1 bit and an accrual two cycles short or one long (whole cycles,
+       no accrual in the clamp cycle); at least five reads inside the open window. The shaper
+       checker (``a_recover``, ``a_range``) and every other bound checker on.
      - none
      - none
 
