@@ -15,7 +15,8 @@
 // gate-state latency L (0 to 16 core cycles), then -3000 bits, then min(-3000 + idleSlope x t,
 // 0) for the W ns of the open entry, then frozen (the recovery goes on in the next cycle). Each
 // read must lie between the model at (ta, L = 16 cycles) and at (tb, L = 0), within 1 bit of
-// rounding; so a credit that recovers from c0 instead, or that is set anywhere but -loCredit,
+// rounding and with the accrual two core cycles short or one long (whole cycles; the clamp
+// cycle accrues nothing); so a credit that recovers from c0 instead, or that is set anywhere but -loCredit,
 // fails. The bound checkers run throughout (the shaper checker's a_recover and a_range see the
 // clamp); the frame lies inside its window (schedule checker); line and host RX scoreboards.
 class vg_test_cbs_lo_rewrite extends vg_test_gcl;
@@ -109,13 +110,16 @@ class vg_test_cbs_lo_rewrite extends vg_test_gcl;
       real hi_b;
       // model(t, L): c0 before t_open + L, else min(-lo + idle x (min(t - L, t_open + W) -
       // t_open), 0): the credit accrues from the opening to the close, each seen L late
+      // The open time the shaper sees is whole cycles, and the clamp cycle accrues nothing:
+      // the accrual may fall short by two cycles and exceed by one.
       real ta_l = real'(rd[i].ta - t_open - lmax_ns);
       real tb_l = real'(rd[i].tb - t_open);
       if (ta_l >= 0.0 && tb_l <= real'(w)) n_open++;
       if (ta_l > real'(w)) ta_l = real'(w);
       if (tb_l > real'(w)) tb_l = real'(w);
-      lo_b = (ta_l < 0.0) ? real'(c0) / 256.0 : -real'(lo_new) + idle_ns * ta_l;
-      hi_b = (tb_l < 0.0) ? real'(c0) / 256.0 : -real'(lo_new) + idle_ns * tb_l;
+      lo_b = (ta_l < 0.0) ? real'(c0) / 256.0 : -real'(lo_new) + idle_ns * (ta_l - 5.12);
+      hi_b = (tb_l < 0.0) ? real'(c0) / 256.0 : -real'(lo_new) + idle_ns * (tb_l + 2.56);
+      if (ta_l >= 0.0 && lo_b < -real'(lo_new)) lo_b = -real'(lo_new);
       if (lo_b > 0.0) lo_b = 0.0;
       if (hi_b > 0.0) hi_b = 0.0;
       n_rd++;
