@@ -5,4 +5,4 @@ fc_grant_ret_25g_FILES    = $(FC_TB_FILES)
 fc_grant_ret_25g_ARGS     = $(FC_TB_ARGS) -GCFG=0
 fc_grant_ret_25g_PLUSARGS = +TEST=fc_grant_ret_25g
 fc_grant_ret_25g_SEEDS    = 1 2 3
-fc_grant_ret_25g_COST     = 16
+fc_grant_ret_25g_COST     = 22

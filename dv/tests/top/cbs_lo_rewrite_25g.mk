@@ -5,4 +5,4 @@ cbs_lo_rewrite_25g_FILES    = $(VG_TOP_TB_FILES)
 cbs_lo_rewrite_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 cbs_lo_rewrite_25g_PLUSARGS = +TEST=cbs_lo_rewrite_25g
 cbs_lo_rewrite_25g_SEEDS    = 1
-cbs_lo_rewrite_25g_COST     = 8
+cbs_lo_rewrite_25g_COST     = 9

@@ -5,4 +5,4 @@ gcl_gb_gated_10g_FILES    = $(VG_TOP_TB_FILES)
 gcl_gb_gated_10g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 gcl_gb_gated_10g_PLUSARGS = +TEST=gcl_gb_gated_10g
 gcl_gb_gated_10g_SEEDS    = 1
-gcl_gb_gated_10g_COST     = 18
+gcl_gb_gated_10g_COST     = 20

@@ -5,4 +5,4 @@ gcl_gb_gated_25g_FILES    = $(VG_TOP_TB_FILES)
 gcl_gb_gated_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 gcl_gb_gated_25g_PLUSARGS = +TEST=gcl_gb_gated_25g
 gcl_gb_gated_25g_SEEDS    = 1
-gcl_gb_gated_25g_COST     = 24
+gcl_gb_gated_25g_COST     = 25

@@ -5,4 +5,4 @@ gcl_preempt_gb_10g_FILES    = $(VG_TOP_TB_FILES)
 gcl_preempt_gb_10g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 gcl_preempt_gb_10g_PLUSARGS = +TEST=gcl_preempt_gb_10g
 gcl_preempt_gb_10g_SEEDS    = 1
-gcl_preempt_gb_10g_COST     = 20
+gcl_preempt_gb_10g_COST     = 22

@@ -5,4 +5,4 @@ gcl_preempt_gb_25g_FILES    = $(VG_TOP_TB_FILES)
 gcl_preempt_gb_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 gcl_preempt_gb_25g_PLUSARGS = +TEST=gcl_preempt_gb_25g
 gcl_preempt_gb_25g_SEEDS    = 1
-gcl_preempt_gb_25g_COST     = 14
+gcl_preempt_gb_25g_COST     = 19

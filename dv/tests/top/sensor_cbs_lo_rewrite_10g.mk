@@ -5,4 +5,4 @@ sensor_cbs_lo_rewrite_10g_FILES    = $(VG_TOP_TB_FILES)
 sensor_cbs_lo_rewrite_10g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=1
 sensor_cbs_lo_rewrite_10g_PLUSARGS = +TEST=cbs_lo_rewrite_10g
 sensor_cbs_lo_rewrite_10g_SEEDS    = 1
-sensor_cbs_lo_rewrite_10g_COST     = 4
+sensor_cbs_lo_rewrite_10g_COST     = 6

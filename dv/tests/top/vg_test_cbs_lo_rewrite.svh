@@ -16,9 +16,10 @@
 // 0) for the W ns of the open entry, then frozen (the recovery goes on in the next cycle). Each
 // read must lie between the model at (ta, L = 16 cycles) and at (tb, L = 0), within 1 bit of
 // rounding and with the accrual two core cycles short or one long (whole cycles; the clamp
-// cycle accrues nothing); so a credit that recovers from c0 instead, or that is set anywhere but -loCredit,
-// fails. The bound checkers run throughout (the shaper checker's a_recover and a_range see the
-// clamp); the frame lies inside its window (schedule checker); line and host RX scoreboards.
+// cycle accrues nothing); so a credit that recovers from c0 instead, or that is set anywhere
+// but -loCredit, fails; at least five reads fall inside the open window. The bound checkers run
+// throughout (the shaper checker's a_recover and a_range see the clamp); the frame lies inside
+// its window (schedule checker); line and host RX scoreboards.
 class vg_test_cbs_lo_rewrite extends vg_test_gcl;
   typedef struct {
     longint ta;
@@ -84,7 +85,8 @@ class vg_test_cbs_lo_rewrite extends vg_test_gcl;
     wait_ptp(s - 10_000);
     send(make_frame(1514, 3'd0, VG_TSCMD_NONE));
     wait_ptp(s + w + 1000);
-    if (env.sb_line.outstanding() != 0) fail("the class 0 frame is not on the line before its gate closed");
+    if (env.sb_line.outstanding() != 0)
+      fail("the class 0 frame is not on the line before its gate closed");
     tsel_read(VG_TSEL_CBS_CREDIT0, v);
     c0 = longint'(int'(v));
     $display("INFO  %s: W %0d ns, idleSlope %0.3f bits/cycle; credit after the frame %0.2f bits",

@@ -157,8 +157,8 @@ class vg_test_gcl_gb_gated extends vg_test_gcl;
     if (n_same == 0 || n_next == 0)
       fail($sformatf("sweep did not cross the latest start: %0d frames in the arrival window, %0d in the next",
                      n_same, n_next));
-    if (sched.n_frames != 105) fail($sformatf("%0d frames checked by the schedule checker, 105 sent",
-                                              sched.n_frames));
+    if (sched.n_frames != 105)
+      fail($sformatf("%0d frames checked by the schedule checker, 105 sent", sched.n_frames));
     if (sched.n_errors != 0) fail($sformatf("%0d frames outside their window", sched.n_errors));
     ts_metrics(1'b0, 1'b0);
     if (env.sb_line.report() != 0) fail("line scoreboard");
