@@ -1542,10 +1542,11 @@ pipeline on top.
        ``GCL_REL_ADV`` 0. Phase 1: two SetGateStates entries (every gate open 6000 ns, class 0
        closed 4000 ns), 60 frames of class 0 of 1514 octets without FCS. Phase 2:
        Set-And-Release-MAC open 4700 ns, Set-And-Hold-MAC open 1300 ns, SetGateStates class 0
-       closed 4000 ns (the hold rises inside a frame at both speeds), 60 more frames. Checks on the TX line: every mPacket of class 0 (whole
-       frame, first fragment or continuation) starts and ends inside one open window of class
-       0; some frames cut in phase 2; every frame whole at the line scoreboard (behind the
-       mPacket checker) and at the host RX scoreboard.
+       closed 4000 ns (the hold rises inside a frame at both speeds), 60 more frames. Checks
+       on the TX line: every mPacket of class 0 (whole frame, first fragment or continuation)
+       starts and ends inside one open window of class 0; some frames cut in phase 2; every
+       frame whole at the line scoreboard (behind the mPacket checker) and at the host RX
+       scoreboard.
      - none
      - ``gcl_preempt_gb_outside`` (mPackets outside their window; target 0, checked)
    * - loCredit rewritten under a closed gate
@@ -1572,7 +1573,11 @@ operational list; a config change refused while pending; the list read-back regi
 ``CBS_LINE_OVH`` other than its reset value; the guard band with cut-through frames of
 unknown length; ``CBS_CREDIT`` of shapers other than shaper 0; which frame of several
 backlogged classes the selector picks inside a window (strict priority is checked by the
-line scoreboard in other tests, not here).
+line scoreboard in other tests, not here). In the gated guard-band sweep the offset is that of
+the frame's last host beat; the TX queue's delay from that beat to the selector is not
+measured, so the offsets at the selector are later by that delay. In the preemptable
+guard-band test the hold cuts one frame per run at 25G and 12 at 10G (seed 1); the
+release advance and hold advance other than 0 are not exercised there.
 
 Power
 -----
