@@ -16,12 +16,14 @@ include $(VG_ROOT)/syn/config_common.mk
 
 # Unit parameters: the names vg_tsn_mac passes to each unit; the values are the sensor port's,
 # read from rtl/include/vg_cfg_sensor.vh (VG_SP_<name>), and BUILT_WINDOWS of the power unit
-# from its instance in rtl/top/vg_tsn_mac.v. Units not listed take no parameter there.
+# from its instance in rtl/top/vg_tsn_mac.v. Units not listed (tsu) take no parameter there.
 VG_PARAMS_pwr   = HOST_DW NUM_CLASSES TX_BUF_BYTES RX_BUF_BYTES GCL_ENTRIES NUM_CBS HAS_25G
 VG_PARAMS_txq   = HOST_DW NUM_CLASSES TX_BUF_BYTES
 VG_PARAMS_tsel  = NUM_CLASSES GCL_ENTRIES NUM_CBS HAS_25G
 VG_PARAMS_txmm  = NUM_CLASSES
 VG_PARAMS_txfr  = NUM_CLASSES
+VG_PARAMS_pcs_tx = HAS_FEC
+VG_PARAMS_pcs_rx = HAS_FEC
 VG_PARAMS_rxra  = HAS_25G
 VG_PARAMS_rxmac = NUM_CLASSES
 VG_PARAMS_rxcls = HOST_DW NUM_CLASSES RX_BUF_BYTES HAS_25G
