@@ -27,7 +27,26 @@ root=$PWD
 for tool in yosys openroad make python3; do
   command -v "$tool" > /dev/null || { echo "FAIL pnr: $tool not found"; exit 1; }
 done
-all_blocks="pwr txmm pcs_rx txfr rxmac rxra pcs_tx stats txq rxcls tsu tsel"
+# Every unit of the top level, smallest first by the sensor port's unit table (make synth
+# CFG=sensor). A unit of the RTL (syn/rtl_units.py) without a block here, or a block that is no
+# unit, fails make pnr before any block runs.
+all_blocks="pwr txmm pcs_rx txfr rxmac rxra pcs_tx psfp stats txq rxcls tsu tsel"
+units=$(python3 syn/rtl_units.py .) || { echo "FAIL pnr: $units"; exit 1; }
+for u in $units; do
+  case " $all_blocks " in
+    *" $u "*) ;;
+    *)
+      echo "FAIL pnr: unit $u of rtl/top/vg_tsn_mac.v has no block (blocks: $all_blocks)"
+      exit 1
+      ;;
+  esac
+done
+for b in $all_blocks; do
+  grep -q -x "$b" <<< "$units" || {
+    echo "FAIL pnr: block $b is no unit of rtl/top/vg_tsn_mac.v (units: $(echo $units))"
+    exit 1
+  }
+done
 blocks="${BLOCKS:-$all_blocks}"
 cores="${NUM_CORES:-3}"
 gls="${PNR_GLS:-1}"

@@ -12,7 +12,7 @@ set -u -o pipefail
 cd "$(dirname "$0")/.." || exit 2
 root=$PWD
 : "${FLOW_HOME:?FLOW_HOME is not set (OpenROAD flow scripts)}"
-for tool in yosys openroad sta make; do
+for tool in yosys openroad sta make python3; do
   command -v "$tool" > /dev/null || { echo "FAIL synth: $tool not found"; exit 1; }
 done
 cfgs=("$@")
@@ -305,10 +305,25 @@ for cfg in "${cfgs[@]}"; do
       { echo "FAIL synth ${cfg}: report section $s missing"; missing=1; }
   done
   grep -q "^METRIC synth_${cfg}_cells [0-9]" "$rpt" || missing=1
-  # Twelve units and the top level's own cells, each a row of the unit table.
-  n_unit=$(grep -c "^METRIC synth_${cfg}_unit_[a-z0-9_]*_cells [0-9]" "$rpt")
-  [ "$n_unit" -eq 13 ] ||
-    { echo "FAIL synth ${cfg}: $n_unit rows in the unit table, 13 expected"; missing=1; }
+  # The unit table: one row per unit of the RTL (syn/rtl_units.py on the copy) and one for the
+  # top level's own cells, no other row.
+  if ! units=$(python3 "$src/syn/rtl_units.py" "$src"); then
+    echo "FAIL synth ${cfg}: the units of the RTL could not be counted ($units)"
+    missing=1
+    units=""
+  fi
+  rows=$(sed -n "s/^METRIC synth_${cfg}_unit_\([a-z0-9_]*\)_cells [0-9][0-9]*\$/\1/p" "$rpt" |
+    sort)
+  for u in $units top; do
+    grep -q -x "$u" <<< "$rows" ||
+      { echo "FAIL synth ${cfg}: unit ${u} has no row in the unit table"; missing=1; }
+  done
+  for u in $rows; do
+    grep -q -x "$u" <<< "$(printf '%s\n' $units top)" ||
+      { echo "FAIL synth ${cfg}: row ${u} of the unit table is no unit of the RTL"; missing=1; }
+  done
+  echo "INFO synth ${cfg}: $(wc -w <<< "$units") units in the RTL ($(echo $units))," \
+    "$(wc -w <<< "$rows") rows in the unit table with the top level's own"
   nclk=$(grep -c "^METRIC synth_${cfg}_wns_" "$rpt")
   [ "$nclk" -eq 4 ] || { echo "FAIL synth ${cfg}: $nclk clocks timed, 4 expected"; missing=1; }
   if grep -q -E "^(Error|ERROR)" "$rpt"; then
