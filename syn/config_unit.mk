@@ -1,7 +1,10 @@
 # OpenROAD flow settings of one unit of the sensor-port configuration, laid out as its own block
 # out of context (ASAP7). Used by make pnr for every block; VG_BLOCK names the unit (pwr, txq,
 # tsel, txmm, txfr, pcs_tx, pcs_rx, rxra, rxmac, rxcls, psfp, tsu, stats), whose top module is
-# vg_<unit> with the parameters that vg_tsn_mac_sensor passes to it.
+# vg_<unit> with the parameters that vg_tsn_mac_sensor passes to it, or a sub-unit block
+# (fec_dec_align, fec_dec_syn, fec_dec_trap, fec_dec_lock, fec_dec_out: the BASE-R FEC
+# decoder's stages inside pcs_rx, which is past one layout run), whose module vg_<block> takes
+# no parameter and whose clock port the unit section of vg_tsn_mac.sdc names.
 # VG_ROOT is the repository (or a copy of it); the flow writes under WORK_HOME.
 export VG_ROOT ?= $(abspath $(dir $(DESIGN_CONFIG))..)
 ifeq ($(strip $(VG_BLOCK)),)

@@ -47,6 +47,16 @@ for b in $all_blocks; do
     exit 1
   }
 done
+# Sub-unit blocks, <block>:<unit>: modules inside a unit that is past one layout run, each laid
+# out on its own (the stages of the BASE-R FEC decoder of pcs_rx; pcs_rx's other logic is not
+# one of them). make pnr runs them after the units.
+sub_blocks="fec_dec_lock:pcs_rx fec_dec_syn:pcs_rx fec_dec_align:pcs_rx fec_dec_trap:pcs_rx
+  fec_dec_out:pcs_rx"
+for sb in $sub_blocks; do
+  grep -q -x "${sb#*:}" <<< "$units" ||
+    { echo "FAIL pnr: sub-unit block ${sb%%:*} is in no unit of the RTL (${sb#*:})"; exit 1; }
+  all_blocks="$all_blocks ${sb%%:*}"
+done
 blocks="${BLOCKS:-$all_blocks}"
 cores="${NUM_CORES:-3}"
 gls="${PNR_GLS:-1}"

@@ -16,10 +16,20 @@ create_clock -name clk_rx_pma -period $clk_pma_period  [get_ports clk_rx_pma]
 } else {
   # A unit: each clock on the unit's ports of that clock. The gated core clock and the ungated
   # one (clk_core_aon) are the same top-level clock on two ports, so both carry clk_core.
+  # A sub-unit block (a module inside a unit past one layout run, laid out on its own) has one
+  # clock port, clk; vg_sub_clock names the top-level clock that its unit connects to it.
+  set vg_sub_clock {fec_dec_align clk_rx_pma fec_dec_syn clk_rx_pma fec_dec_trap clk_rx_pma
+    fec_dec_lock clk_rx_pma fec_dec_out clk_rx_pma}
+  set vg_sub [dict exists $vg_sub_clock $vg_block]
   foreach {name period ports} [list clk_host $clk_host_period {clk_host} \
       clk_core $clk_core_period {clk_core clk_core_aon} \
       clk_tx_pma $clk_pma_period {clk_tx_pma} clk_rx_pma $clk_pma_period {clk_rx_pma}] {
-    set cp [get_ports -quiet $ports]
+    if {$vg_sub} {
+      set cp {}
+      if {[dict get $vg_sub_clock $vg_block] == $name} { set cp [get_ports clk] }
+    } else {
+      set cp [get_ports -quiet $ports]
+    }
     if {[llength $cp] > 0} { create_clock -name $name -period $period $cp }
   }
 }
@@ -109,6 +119,7 @@ set_case_analysis 0 [get_ports dft_cg_test_en]
   # that also have the core clock: 1152 ps instead of 1800 ps).
   set vg_budget 0.55
   set vg_clk_names {clk_host clk_core clk_core_aon clk_tx_pma clk_rx_pma}
+  if {$vg_sub} { set vg_clk_names {clk} }
   set vg_ins {}
   foreach p [get_ports -quiet * -filter "direction == input"] {
     if {[lsearch -exact $vg_clk_names [get_name $p]] < 0} { lappend vg_ins $p }
