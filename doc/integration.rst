@@ -55,10 +55,18 @@ crossing is a synchronizer, a gray-coded FIFO pointer or a handshake whose data 
 while its request crosses; each pair of clocks gets a ``set_max_delay -ignore_clock_latency`` of
 the smaller of the two periods (so that the bits of a gray pointer, and held handshake data,
 arrive within one destination cycle) and ``set_false_path -hold``. No clock-group exception is
-used, so no crossing is left untimed. Input and output delays of 30% of the period on every port against
-the clock of its interface, asynchronous inputs (resets, signal detect, quiesce request, capture
-input) timed against the clock of their first synchronizer. No multicycle or false path inside a
-domain.
+used, so no crossing is left untimed. Every port has a maximum input or output delay of 30% of
+the period against the clock of its interface (setup) and a minimum delay of 0 (hold), given
+apart with ``-max`` and ``-min``; asynchronous inputs (resets, signal detect, quiesce request,
+capture input) are timed against the clock of their first synchronizer in the same way. The
+minimum of 0 is not a figure of the SoC: it checks an input as if it changed at the clock edge
+and an output as if its receiver had no hold time. Replace it with the SoC's figures where they
+are known: the earliest change of the driving register after the edge as ``-min`` input delay,
+and the receiving register's hold time ``Th`` as ``-min`` output delay ``-Th``. No flow of this
+repository checks hold at these ports: ``make synth`` times setup only, before placement, and
+``make pnr`` lays out the units, whose ports have their own delays ("Synthesis and layout",
+"Constraints"); the hold check at the top-level ports is the SoC's layout's. No multicycle or
+false path inside a domain.
 
 Macros
 ------

@@ -2,7 +2,7 @@
 # (vg_tsn_mac_gateway, vg_tsn_mac_sensor) and for one unit laid out as its own block (make pnr
 # with syn/config_unit.mk, which exports VG_BLOCK; see the unit section at the end).
 # Four clocks at the specification's rates (PMA clocks at the 25G rate, 402.83 MHz). Top-level
-# ports get 30% of the period as external delay on each side.
+# ports get 30% of the period as maximum external delay on each side and 0 as minimum.
 set clk_host_period   4000
 set clk_core_period   2560
 set clk_pma_period    2482
@@ -55,6 +55,24 @@ foreach from $vg_clocks {
 }
 
 if {$vg_block == ""} {
+# Top-level port delays, maximum and minimum apart. The maximum (setup) is 30% of the period on
+# each side. The minimum (hold) is 0, because no hold figure of the SoC side is known (the
+# earliest change of a driving register after the clock edge, the hold time of a receiving
+# one): an input is checked as if it changed at the clock edge itself, an output as if its
+# receiver had no hold time. A receiver with hold time Th needs a minimum output delay of -Th;
+# the integrator sets both minima from the SoC's figures (integration guide, "Constraints (SDC
+# intent)"). A delay given without -max or -min would be the minimum as well, crediting every
+# port path with 30% of the period in the hold check.
+# vg_in_delay, vg_out_delay <clock> <maximum> <ports>: the maximum, then the minimum 0 added
+# against the same clock (-add_delay keeps the maximum).
+proc vg_in_delay {clk d ports} {
+  set_input_delay -max $d -clock $clk $ports
+  set_input_delay -min 0 -clock $clk -add_delay $ports
+}
+proc vg_out_delay {clk d ports} {
+  set_output_delay -max $d -clock $clk $ports
+  set_output_delay -min 0 -clock $clk -add_delay $ports
+}
 # Each pattern can match ports of both directions (an AXI4-Stream bus has TREADY against the
 # data), so inputs and outputs are selected separately.
 proc vg_io {clk period ports} {
@@ -62,8 +80,8 @@ proc vg_io {clk period ports} {
   foreach p $ports {
     set ins  [get_ports -quiet $p -filter "direction == input"]
     set outs [get_ports -quiet $p -filter "direction == output"]
-    if {[llength $ins] > 0} { set_input_delay $d -clock $clk $ins }
-    if {[llength $outs] > 0} { set_output_delay $d -clock $clk $outs }
+    if {[llength $ins] > 0} { vg_in_delay $clk $d $ins }
+    if {[llength $outs] > 0} { vg_out_delay $clk $d $outs }
   }
 }
 
@@ -75,13 +93,13 @@ vg_io clk_tx_pma $clk_pma_period {pma_tx_data*}
 vg_io clk_rx_pma $clk_pma_period {pma_rx_data*}
 
 # Asynchronous inputs, synchronized inside: resets, signal detect, quiesce request, capture.
-# They are timed against the clock of their first synchronizer with the same 30% budget.
-set_input_delay [expr {0.3 * $clk_host_period}] -clock clk_host \
+# They are timed against the clock of their first synchronizer with the same 30% maximum and
+# the minimum 0.
+vg_in_delay clk_host [expr {0.3 * $clk_host_period}] \
   [get_ports {rst_host_n quiesce_req dft_cg_test_en}]
-set_input_delay [expr {0.3 * $clk_core_period}] -clock clk_core \
-  [get_ports {rst_core_n capture_in}]
-set_input_delay [expr {0.3 * $clk_pma_period}] -clock clk_tx_pma [get_ports rst_tx_pma_n]
-set_input_delay [expr {0.3 * $clk_pma_period}] -clock clk_rx_pma \
+vg_in_delay clk_core [expr {0.3 * $clk_core_period}] [get_ports {rst_core_n capture_in}]
+vg_in_delay clk_tx_pma [expr {0.3 * $clk_pma_period}] [get_ports rst_tx_pma_n]
+vg_in_delay clk_rx_pma [expr {0.3 * $clk_pma_period}] \
   [get_ports {rst_rx_pma_n pma_rx_signal_detect}]
 
 # Mission mode: dft_cg_test_en is a static test-mode control, tied to 0 in functional operation
