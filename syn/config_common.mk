@@ -3,10 +3,14 @@
 # file sets VG_ROOT, DESIGN_NAME and the macros (ADDITIONAL_LEFS, ADDITIONAL_LIBS).
 export PLATFORM = asap7
 
-# RTL: the files of rtl/vg_tsn_mac.f (one level of -f lists), include directory rtl/include.
-# The SRAM macros and the clock-gate cell come from the platform's Liberty files as black boxes.
-VG_FILE_LIST := $(shell cd $(VG_ROOT) && sed -n 's/^-f[[:space:]]*//p' rtl/vg_tsn_mac.f | \
-  xargs cat | grep -v '^[[:space:]]*\(-\|//\|\#\|$$\)')
+# RTL: the files of rtl/vg_tsn_mac.f, its -f lists read at every depth (rtl/psfp/psfp.f names
+# rtl/psfp/psfp_gates.f), include directory rtl/include. The SRAM macros and the clock-gate cell
+# come from the platform's Liberty files as black boxes.
+VG_FILE_LIST := $(shell cd $(VG_ROOT) && awk 'function rd(f, l) { \
+  while ((getline l < f) > 0) { \
+    if (l ~ /^[ \t]*-f[ \t]/) { sub(/^[ \t]*-f[ \t]+/, "", l); sub(/[ \t]+$$/, "", l); rd(l) } \
+    else if (l !~ /^[ \t]*(-|\/\/|\#|$$)/) print l } \
+  close(f) } BEGIN { rd("rtl/vg_tsn_mac.f") }')
 export VERILOG_FILES        = $(addprefix $(VG_ROOT)/,$(VG_FILE_LIST))
 export VERILOG_INCLUDE_DIRS = $(VG_ROOT)/rtl/include
 export VERILOG_DEFINES      = -DVG_ASAP7

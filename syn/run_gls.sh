@@ -72,9 +72,13 @@ if [ -z "$files" ]; then
   echo "FAIL gls: test $test is not registered"
   exit 1
 fi
-# RTL (from the source copy) of everything but the sensor wrapper; no bound checkers.
-rtl_files=$(cd "$src" && sed -n 's/^-f[[:space:]]*//p' rtl/vg_tsn_mac.f | xargs cat |
-  grep -v '^[[:space:]]*\(-\|//\|#\|$\)' | grep -v '^rtl/top/vg_tsn_mac_sensor\.v$' |
+# RTL (from the source copy) of everything but the sensor wrapper; no bound checkers. The -f
+# lists are read at every depth, as in syn/config_common.mk.
+rtl_files=$(cd "$src" && awk 'function rd(f, l) {
+    while ((getline l < f) > 0) {
+      if (l ~ /^[ \t]*-f[ \t]/) { sub(/^[ \t]*-f[ \t]+/, "", l); sub(/[ \t]+$/, "", l); rd(l) }
+      else if (l !~ /^[ \t]*(-|\/\/|#|$)/) print l }
+    close(f) } BEGIN { rd("rtl/vg_tsn_mac.f") }' | grep -v '^rtl/top/vg_tsn_mac_sensor\.v$' |
   sed "s|^|$src/|")
 tb_files=$(printf '%s\n' $files | grep -v -E '^(-f|rtl/.*\.f|dv/sva/.*)$')
 bdir="$work/top_test"
