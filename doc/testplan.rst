@@ -37,11 +37,13 @@ prefix that a bench puts in front of its figures (named in each row) and ``<REGI
 the name of a register the bench reads back and prints as a ``count`` figure. A figure without
 a target in the specification is printed for diagnosis; a row says which figures a test checks.
 
-Known issues: a test whose make fragment sets ``<name>_KNOWN_ISSUE`` is marked **Known issue**
-in its row with the fragment's reason. ``dv/scripts/run_all.sh`` lists its failed runs as
-``KNOWN`` and does not count them as failed; such a test stays in the suite.
-``preempt_rx_errors_25g`` sets it (see "Frame preemption"), and so do the tests marked in
-"Time stamping", "Scheduling" and "Power".
+Known issues: a make fragment marks a known issue per seed, with the reason
+(``<name>_KNOWN_ISSUE_<seed>``) and the expected failure, a pattern that each failure line of
+that seed's log must match (``<name>_KNOWN_FAIL_<seed>``; "Tests", "Pass and fail").
+``dv/scripts/run_all.sh`` lists such a run as ``KNOWN`` and does not count it as failed; any
+other failure of the test, on that seed or another, counts as failed, and the test stays in
+the suite. The marked tests of this tree are ``fec_reset_25g`` and ``fec_uncorr_25g``, seed 2
+each.
 
 Targets of the specification
 ----------------------------
@@ -1530,7 +1532,7 @@ fault, flow control by ``AUTO_EN``, receive-only traffic with ``MERGE_EN``, the 
 mask, host TVALID while quiesced, list writes with TSEL closing) are the ``pwr_rev_*`` tests
 (``vg_pwr_test_rev_*.svh`` in the package ``vg_pwr_rev_tests_pkg.sv``, fragments
 ``pwr_rev_*.mk`` and ``sensor_pwr_rev_rx1_10g.mk``, files and options in
-``pwr_rev_common.mk``); a row whose fragment sets ``_KNOWN_ISSUE`` says so.
+``pwr_rev_common.mk``); none of them marks a known issue.
 
 Checkers of these tests:
 

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Run the named tests on each of their registered seeds, in parallel, and print the closing line
-# "N passed, N failed". Exits non-zero if any run failed or no test ran. Failed runs of tests
-# marked <test>_KNOWN_ISSUE print KNOWN lines and are counted apart (see run_test.sh).
+# "N passed, N failed". Exits non-zero if any run failed or no test ran. A failed run of a seed
+# marked as a known issue, with the mark's expected failure, prints a KNOWN line and is counted
+# apart (see run_test.sh).
 # Schedule: one build step per bench (tests whose top module, files and arguments are the same
 # words share it), each run after its bench's build. Builds and runs start longest first, by the
 # fragments' <test>_COST (seconds of one run; VG_COST_DEFAULT without one), a build ahead of the

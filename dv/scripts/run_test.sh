@@ -26,18 +26,51 @@ top="$(make -s --no-print-directory print-var VAR="${test}_TOP")"
 files="$(make -s --no-print-directory print-var VAR="${test}_FILES")"
 args="$(make -s --no-print-directory print-var VAR="${test}_ARGS")"
 plusargs="$(make -s --no-print-directory print-var VAR="${test}_PLUSARGS")"
-known="$(make -s --no-print-directory print-var VAR="${test}_KNOWN_ISSUE")"
-# fail_line <text>: the failure line, marked KNOWN when the test is a listed known issue.
-fail_line() {
-  if [ -n "$known" ]; then
-    echo "KNOWN ${test} seed ${seed}: $1 [known issue: ${known}]"
-  else
-    echo "FAIL ${test} seed ${seed}: $1"
-  fi
-}
 if [ -z "$top" ] || [ -z "$files" ]; then
   echo "TEST FAILED: ${test} is not registered (no ${test}_TOP or ${test}_FILES)"
   exit 2
+fi
+# Known issues ("Tests", "Pass and fail"): one seed of a test is marked by
+# <test>_KNOWN_ISSUE_<seed> (the reason) together with <test>_KNOWN_FAIL_<seed> (an extended
+# regular expression that each failure line of that seed's log must match). Any other
+# variable <test>_KNOWN* (a mark for every seed, as <test>_KNOWN_ISSUE; half a mark; a mark
+# for a seed that is not registered) is refused: every run of the test fails.
+kvars="$(make -s --no-print-directory print-var VAR=VG_KNOWN_VARS \
+  "VG_KNOWN_VARS=\$(filter ${test}_KNOWN%,\$(.VARIABLES))")"
+kseeds="$(make -s --no-print-directory print-var VAR="${test}_SEEDS")"
+[ -n "${kseeds// /}" ] || kseeds="1"
+mark_err=""
+for v in $kvars; do
+  case "$v" in
+    "${test}_KNOWN_ISSUE_"*) ks="${v#"${test}_KNOWN_ISSUE_"}"; kother="${test}_KNOWN_FAIL_${ks}" ;;
+    "${test}_KNOWN_FAIL_"*) ks="${v#"${test}_KNOWN_FAIL_"}"; kother="${test}_KNOWN_ISSUE_${ks}" ;;
+    *) mark_err="${v} is no per-seed mark (${test}_KNOWN_ISSUE_<seed>, ${test}_KNOWN_FAIL_<seed>)"
+      break ;;
+  esac
+  if ! [[ "$ks" =~ ^[0-9]+$ ]] || ! grep -q -w -- "$ks" <<< "$kseeds"; then
+    mark_err="${v}: ${ks} is no registered seed of ${test} (${test}_SEEDS: ${kseeds})"
+    break
+  fi
+  kval="$(make -s --no-print-directory print-var VAR="$v")"
+  if [ -z "$kval" ] || [ -z "$(make -s --no-print-directory print-var VAR="$kother")" ]; then
+    mark_err="${v}: a mark needs both ${test}_KNOWN_ISSUE_${ks} and ${test}_KNOWN_FAIL_${ks} set"
+    break
+  fi
+  # An expected failure that grep cannot read (status 2) would match nothing and everything.
+  if [ "$v" = "${test}_KNOWN_FAIL_${ks}" ]; then
+    grep -q -E -- "$kval" < /dev/null
+    [ $? -ne 2 ] || { mark_err="${v} is no extended regular expression: ${kval}"; break; }
+  fi
+done
+known=""
+known_fail=""
+if [ -n "$seed" ]; then
+  known="$(make -s --no-print-directory print-var VAR="${test}_KNOWN_ISSUE_${seed}")"
+  known_fail="$(make -s --no-print-directory print-var VAR="${test}_KNOWN_FAIL_${seed}")"
+fi
+if [ "$mode" != build ] && [ -n "$mark_err" ]; then
+  echo "FAIL ${test} seed ${seed}: known-issue mark refused: ${mark_err}"
+  exit 1
 fi
 broot="${VG_BUILD_DIR:-build/test}"
 # Coverage (dv/tests/README.rst, "Coverage"): every bench is built with Verilator's line and
@@ -151,8 +184,23 @@ if [ $rc -eq 0 ] && grep -q "TEST PASSED" "$log" \
   echo "PASS ${test} seed ${seed} (${secs} s)"
   exit 0
 fi
-grep -m 5 -E "TEST FAILED|%Error|Assertion failed|ERROR" "$log"
+fail_re="TEST FAILED|%Error|Assertion failed|ERROR"
+grep -m 5 -E "$fail_re" "$log"
 [ $rc -eq 124 ] && echo "wall-clock limit of 900 s reached"
-fail_line "rc ${rc}, log ${log}"
-[ -n "$known" ] && exit 0
+# KNOWN only for a marked seed whose run ended normally (status 0: no crash, no time-out) with
+# TEST FAILED, and whose every failure line matches the mark's expected failure; any other
+# failure of the test, on any seed, is FAIL.
+if [ -n "$known" ] && [ $rc -eq 0 ] && grep -q "TEST FAILED" "$log"; then
+  if grep -E "$fail_re" "$log" | grep -q -v -E -- "$known_fail"; then
+    echo "FAIL ${test} seed ${seed}: rc ${rc}, log ${log}; a failure line does not match the" \
+      "known issue's expected failure /${known_fail}/: $(grep -E "$fail_re" "$log" |
+        grep -v -m 1 -E -- "$known_fail" | cut -c1-160)"
+    exit 1
+  fi
+  echo "KNOWN ${test} seed ${seed}: rc ${rc}, log ${log} [known issue: ${known}]"
+  exit 0
+fi
+[ -n "$known" ] && echo "(seed ${seed} is marked as a known issue, but this run did not end" \
+  "normally with TEST FAILED)"
+echo "FAIL ${test} seed ${seed}: rc ${rc}, log ${log}"
 exit 1
