@@ -28,10 +28,9 @@ for tool in yosys openroad make python3; do
   command -v "$tool" > /dev/null || { echo "FAIL pnr: $tool not found"; exit 1; }
 done
 # Every unit of the top level, smallest first by the sensor port's unit table (make synth
-# CFG=sensor), psfp last (not in that table yet; with its stream gates the largest unit). A
-# unit of the RTL (syn/rtl_units.py) without a block here, or a block that is no unit, fails
-# make pnr before any block runs.
-all_blocks="pwr txmm pcs_rx txfr rxmac rxra pcs_tx stats txq rxcls tsu tsel psfp"
+# CFG=sensor). A unit of the RTL (syn/rtl_units.py) without a block here, or a block that is
+# no unit, fails make pnr before any block runs.
+all_blocks="pwr txmm rxmac rxra txfr pcs_tx txq stats rxcls tsu pcs_rx tsel psfp"
 units=$(python3 syn/rtl_units.py .) || { echo "FAIL pnr: $units"; exit 1; }
 for u in $units; do
   case " $all_blocks " in
