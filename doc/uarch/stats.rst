@@ -169,11 +169,17 @@ clears every counter and every snapshot word, and software does not clear them.
   record or access (section "Clock gating").
 * Timing: the init bit is read at issue and registered with the operation, so in the add
   stage the RAM word reaches the adder through one AND-OR level whose selects (init bit,
-  forwarding compares) are registers. The worst path that ends in the statistics unit in
-  ``make synth CFG=sensor`` on this tree (slow corner before placement) has +663.4 ps: the add
-  stage of RX pipe A, from the W-stage index through the forwarding compare to the sum. The
-  gateway configuration was not synthesized on this tree. With the PSF pipe (``make synth
-  CFG=sensor`` on the RTL of commit e81ff25, before ``vg_stats_pipe`` gathered the same
+  forwarding compares) are registers. The timing figures of this bullet were measured on
+  earlier RTL of the unit, before pipe C and before the init sweep was removed; the present
+  RTL has not been timed (``make synth`` stops at its elaboration on this tree: the flow's file
+  list reads one level of ``-f`` lists and misses ``rtl/psfp/psfp_gates.f``). On that earlier
+  RTL the worst path that ends in the statistics unit in ``make synth CFG=sensor`` (slow corner
+  before placement) had +663.4 ps: the add stage of RX pipe A, from the W-stage index through
+  the forwarding compare to the sum. The gateway configuration was not synthesized then.
+  Pipe C adds no stage (by reading the RTL, not timed): its flop banks are read at the I stage
+  like a macro, and the software routing in ``vg_stats_dir`` decodes registered request fields
+  before the issue select. With the PSF pipe (``make synth CFG=sensor`` on the RTL of commit
+  e81ff25, before ``vg_stats_pipe`` gathered the same
   emitter, epoch and pipeline instances; run 2026-12-19 21:09 to 22:05 UTC): the statistics unit
   has 32,830 cells (ten ``fakeregfile_128x64``: the eight of the four pipes and the live and
   snapshot RAMs of PSF0), 6,072 flops, 7,418.6 um2, and the worst path that ends in it has
