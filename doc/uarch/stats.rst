@@ -170,9 +170,16 @@ clears every counter and every snapshot word, and software does not clear them.
 * Timing: the init bit is read at issue and registered with the operation, so in the add
   stage the RAM word reaches the adder through one AND-OR level whose selects (init bit,
   forwarding compares) are registers. The timing figures of this bullet were measured on
-  earlier RTL of the unit, before pipe C and before the init sweep was removed; the present
-  RTL has not been timed (``make synth`` stops at its elaboration on this tree: the flow's file
-  list reads one level of ``-f`` lists and misses ``rtl/psfp/psfp_gates.f``). On that earlier
+  earlier RTL of the unit, before pipe C and before the init sweep was removed, except the
+  gateway figures here. ``make synth`` stops at its elaboration on this tree (the flow's file
+  list reads one level of ``-f`` lists and misses ``rtl/psfp/psfp_gates.f``); the flow of
+  ``make synth`` run on the RTL of commit 8fe245f in a copy with that list flattened (gateway,
+  2026-12-20 14:43 to 15:36 UTC, slow corner before placement; the run ends with the script's
+  unit-table count, 14 rows against 13 expected, after writing the timing report): ``clk_core``
+  has +469.8 ps over the whole design (a tsel path), so every path of the statistics unit has
+  at least that, and none of the statistics unit's endpoints is among the report's 20,000 worst;
+  the unit has 62,837 cells, 11,756 flops, 12 ``fakeregfile_128x64`` (98,304 macro bits),
+  6,792 bits of flop arrays and 12,199.0 um2. ``CFG=sensor`` was not run. On that earlier
   RTL the worst path that ends in the statistics unit in ``make synth CFG=sensor`` (slow corner
   before placement) had +663.4 ps: the add stage of RX pipe A, from the W-stage index through
   the forwarding compare to the sum. The gateway configuration was not synthesized then.
