@@ -33,7 +33,10 @@ Built and exercised by the tests named in the results table:
 - Transmission selector: IEEE 802.1Qbv gate control list (admin and operational banks behind
   the RAM wrappers, switch at a PTP time, base time in the past resolved without a divide,
   cycle time extension, Set-And-Hold-MAC / Set-And-Release-MAC with hold and release
-  advance), length-aware guard band for every class in parallel, IEEE 802.1Qav credit-based
+  advance), length-aware guard band for every class in parallel (a preemptable frame counts
+  whole unless a Set-And-Hold-MAC entry of the list raises the hold early enough before its
+  gate's close for the merge to cut it inside the window; no result registered before a stop
+  of the selector's clock is used after it), IEEE 802.1Qav credit-based
   shapers, strict priority, pause mask, class-to-MAC map with per-context in-flight tracking
   (frames of a class are never reordered when it changes MAC).
 - TX MAC merge (IEEE 802.3 Clause 99): preemption cuts on word boundaries under both
@@ -87,7 +90,12 @@ Built and exercised by the tests named in the results table:
   tail drop of the lossless class.
 - APB4 register access with PSLVERR (undefined, unaligned, locked, out-of-range lengths),
   configuration lock, level interrupt with cause and mask; register path reset from both the
-  host and core resets.
+  host and core resets, each domain's copy asserted and released on its own clock, so a
+  register write under a host reset is taken whole or not at all.
+- Resets: each of the four resets acts at once in its own domain; another domain's reset and
+  `MAC_CTRL.SOFT_RST` are asserted and released on each domain's clock, so the host-stream
+  handshakes and the register bus change only just after their clock's edges (integration
+  guide, "Resets"; `make test-tx_reset_async`).
 
 Built in this release, with its unit and top-level tests (figures below the results table):
 
@@ -95,7 +103,8 @@ Built in this release, with its unit and top-level tests (figures below the resu
   direction by register: encoder in the TX PMA domain (transcoding, parity as a parallel LFSR,
   PN-2112, no added latency), decoder in the RX PMA domain (FEC block lock with n and m in
   registers, syndrome 64 bits per cycle, burst search of 128 windows per cycle, correction of
-  every burst of up to 11 bits, error indication, bypass of correction), corrected and
+  every burst of up to 11 bits, error indication, bypass of correction; the lock that the PCS
+  follows covers only blocks of the locked candidate for every `N_GOOD`), corrected and
   uncorrected block counters, two interrupt causes, timestamp compensation
   (`doc/uarch/fec.rst`).
 - Per-stream filtering and policing (IEEE 802.1Q, from 802.1Qci) in both configurations, unit
@@ -108,7 +117,9 @@ Built in this release, with its unit and top-level tests (figures below the resu
   limits, MEF 10.3 two-rate three-colour flow meters (16 / 4, colour-blind and -aware,
   coupling, DropOnYellow, MarkAllFramesRed, DEI set on passed yellow frames), the six stream
   filter counters per filter in the statistics unit (window 0xD000), two interrupt causes,
-  atomic table writes; 6 core cycles added to the RX path.
+  atomic table writes; the datapath reset stops every stream gate list and clears its status,
+  operational values and closed states (the configuration is kept); 6 core cycles added to
+  the RX path.
 
 ## Configurations
 
@@ -183,7 +194,9 @@ marks, the proof file-list fix and README) ran every test again and passed them 
 two known issues below; its logs give figures close to those of the table but not the same
 in every row (for example quiesce accept 199 / 217 of 293 and 522 of 581, `tx_linerate_util`
 0.99997 / 1.00000, express start max 38.80), and only the rows that name it were taken from
-it. The synthesis figures are from `make synth` runs of commit a9067b5.
+it. The gateway's synthesis figures are from a `make synth` run of commit a9067b5, the sensor
+port's from a `make synth CFG=sensor` run of commit d415ebb (this tree's RTL before the
+selector, statistics, reset-crossing and time-stamp changes merged after it).
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -192,12 +205,16 @@ it. The synthesis figures are from `make synth` runs of commit a9067b5.
 | RX to host with TX running, every filter outcome, 64..9216 octets | `rx_linerate_util` 1.000, host RX 24.67 Gb/s | no loss at full line rate | `make test-rx_linerate_25g` |
 | TX and RX at once through the SerDes loopback | `tx_line_avg_ipg` 12.000 octets, `tx_line_utilization` 100.0 %, host RX 24.11 Gb/s | full line rate both ways | `make test-loopback_linerate` |
 | PCS blocks per block slot at 25G, TX and RX | 1.00000 / 1.00000 (seeds 1-3) | 1 | `make test-pcs_linerate_25g` |
-| Cut-through express latency, first beat to first 66-bit block at the PMA interface, at the reset settings (`TXQ_CT_THRESH` = one buffer line) | max 28.96 / 29.17 / 29.23, min 27.39, avg 28.20 to 28.47 core cycles (3 seeds) | at most 32 core cycles | `make test-tx_ct_latency` |
+| Cut-through express latency, first beat taken to first 66-bit block at the PMA interface, clock gating on as the driver's `vg_init` sets it (`PWR_CG_EN` every gate, `PWR_CG_HOLD` 0x10), each frame into an idle port with every gate closed, `TXQ_CT_THRESH` one buffer line (runs of the change's branch) | max 29.14, min 27.30, avg 28.20 core cycles (seed 1, 120 frames); seeds 2 and 3 run apart: max 29.20, 29.10 | at most 32 core cycles | `make test-tx_ct_latency_cg_25g` |
+| The same with gating off (reset settings; runs of the change's branch) | max 28.99 / 29.08 / 29.29 core cycles (3 seeds) | at most 32 core cycles | `make test-tx_ct_latency` |
 | Express start while a 1518-octet preemptable frame is on the line, every word offset of the preemptable frame (store-and-forward express, `ADD_FRAG_SIZE` 0) | `preempt_express_latency_cycles` min 27.3, avg 30.6, max 38.8 core cycles; `preempt_offsets_reached` 191/191 (seed 1) | within 40 core cycles | `make test-preempt_latency_25g` |
 | TX two-step timestamps against the SerDes model, all 32 gearbox phases, 100 ppm | 25G 0.683, 10G 0.685, sensor port 10G 0.686 core cycles worst; completions 0.676 / 0.611 | within one core cycle | `make test-ptp_ts_25g`, `make test-ptp_ts_10g`, `make test-sensor_ptp_ts_10g`, `make test-ptp_cpl_25g` |
 | TX phase-record return with back-to-back 64-octet frames, all two-step, every TX gearbox phase (runs of this branch, not of `.ci/run`) | worst return 8 core cycles at 25G, 12 at 10G (PMA -100 and +100 ppm; slot 41); PCS TX FIFO write-side level of a marked block at most 10 / 9 blocks (25G, -100 / +100 ppm), 11 (10G); closest marked pops 9 core cycles at 25G, 24 at 10G (back to back); timestamps 0.691 / 0.684 (25G), 0.686 / 0.689 (10G) core cycles worst; every record presented 42 cycles after its pop | return within the slot; timestamps within one core cycle | `make test-ptp_ts_ret_25g`, `make test-ptp_ts_ret_pma_fast_25g`, `make test-ptp_ts_ret_10g`, `make test-ptp_ts_ret_pma_fast_10g` |
 | RX timestamps against the SerDes model, all 66 bit offsets and 64 RX word phases, 100 ppm | 25G 0.660, 10G 0.685, sensor port 10G 0.665 core cycles worst | within one core cycle | the same |
 | One-step updates (residence modulo one second from the reserved-field ingress time, Sync origin), the same frame's completion and zlib FCS | 25G 0.849 / 0.761 (seeds 1, 2), 10G 0.843 core cycles worst; 142 / 134 / 140 updated frames each equal to the model's frame for its completion (29 / 27 / 30 origin Syncs, 39 / 44 / 72 with egress below ingress across a seconds boundary) | within one core cycle | `make test-ptp_onestep_25g`, `make test-ptp_onestep_10g` |
+| First one-step timestamp after each kind of datapath reset at 10G (power-on, soft reset, each external datapath reset), alone or behind a first two-step frame (runs of the change's branch) | worst 2.111 / 1.141 ns (gateway, seeds 1, 2), 1.248 / 1.914 ns (sensor port); `ts_tx_err_max` 0.827 / 0.722 and 0.689 / 0.783 core cycles | within one core cycle | `make test-ptp_onestep_reset_10g`, `make test-sensor_ptp_onestep_reset_10g` |
+| One-step timestamps with BASE-R FEC, the /S/ block at all 32 FEC block positions (runs of the change's branch) | 10G 0.820 (gateway), 0.875 (sensor port) core cycles worst; 25G 1.304 (-3.338 ns at positions 20 and 21, the k = n case of the 25G estimate: within one core cycle plus the one-step completion's dropped fraction of a nanosecond) | within one core cycle (plus the dropped fraction) | `make test-ptp_onestep_fec_10g`, `make test-sensor_ptp_onestep_fec_10g`, `make test-ptp_onestep_fec_25g` |
+| PTP clock steps and sets: about 327 steps of both signs with and without a borrow or carry, offsets at both ends of their range, the clock at both ends of the second (runs of the change's branch) | every cycle's time equal to the clock model | exact | `make test-ptp_step_25g`, `make test-sensor_ptp_step_10g` |
 | Express start behind a 1518-octet preemptable frame in the other modes, every word offset (seed 1 each) | cut-through express, from the first beat: min 27.44, avg 30.73, max 38.13 core cycles (offset 153, where the frame is left uncut); `ADD_FRAG_SIZE` 1 / 2 / 3 (store-and-forward): max 39.09 / 47.33 / 55.09, every step at least 1.18 cycles inside the bound of its offset | 40 core cycles (cut-through); 40 plus the words of the longer minimum fragment not yet sent (`ADD_FRAG_SIZE` 1 to 3) | `make test-preempt_latency_ct_25g`, `make test-preempt_latency_afs1_25g` .. `afs3_25g` |
 | Express frame behind a verify or respond mPacket, swept over its start | verify max 32.58, respond max 35.59 core cycles; 18 and 6 steps waited behind the started mPacket (seed 1) | 40 plus one verify mPacket with its gap (50.875) | `make test-preempt_vr_wait_25g` |
 | TX line with preemption running (1200 frames, a third express, 218 cut) | `preempt_linerate_util` 1.00000 (fragment overheads and 12-octet IPG counted as used), no gap over 15 octets (seed 1) | at least 0.999 | `make test-preempt_linerate_25g` |
@@ -206,9 +223,13 @@ it. The synthesis figures are from `make synth` runs of commit a9067b5.
 | Worst reaction to a received PAUSE / PFC (latest start of a paused class after the frame's last bit, at the PMA interfaces) | PAUSE 25G 3445 bit times (seeds 1, 2), 10G 4705 (earlier tree, not rerun); PFC 25G 3632 (seeds 1-3), sensor port PFC 10G 2843 (seeds 1, 2); sensor port mixed power test with preemption 3289 (seed 1; 3159 ns before the merge looked at the pause vector); runs of this branch, not of `.ci/run` | 80 quanta (40,960 bit times) at 25G, 60 quanta (30,720) at 10G | `make test-fc_rx_pause_25g`, `make test-fc_rx_pause_10g`, `make test-fc_rx_pfc_25g`, `make test-fc_sensor_rx_pfc_10g`, `make test-sensor_pwr_mix_10g` |
 | Lossless class with the integration guide's thresholds, host RX stalled | tail drops 0; fill 118 / 113 pages of 184 (gateway), 19 of 26 (sensor port) | no tail drop | `make test-fc_tx_xoff_25g`, `make test-fc_sensor_tx_xoff_10g` |
 | Credit-based shaper bandwidth against idleSlope, line bits (worst class per phase, seed 1) | 25G: 64-octet 0.34 %, 128 0.24 %, 1518 2.5 %, 9216 2.6 %, mix 21.0 % (class 3 at 4 %, bound 52 %), gate phase 1.4 %; gateway 10G: 0.33 / 0.63 / 2.6 / 23.1 / 22.3 / 5.4 %; sensor port: 64 0.56 %, 128 0.03 %, 508 0.51 %, 1518 1.6 %, mix 0.94 %, gate 1.2 %; preempted classes: 25G 1518 1.6 %, 9216 1.5 %, mix 9.8 %, sensor port 508 0.34 %, 1518 2.2 %, mix 0.62 %; burst from hiCredit 3 frames as the model gives, credit held at hiCredit and -loCredit | within hiCredit + loCredit + one frame over the window (per class: 2.2 % to 261 % of idleSlope x W) | `make test-cbs_25g`, `make test-cbs_10g`, `make test-sensor_cbs_10g`, `make test-cbs_preempt_25g`, `make test-sensor_cbs_preempt_10g`, `make test-cbs_credit_25g` |
-| Statistics initialization after a datapath reset | every counter equal to the model with events from the first cycles after the register reset and a soft reset; `INIT_DONE` read 1 at most 91 (gateway) / 92 (sensor port) core cycles after the release | within 1,344 core cycles | `make test-stats_reset_25g`, `make test-sensor_stats_reset_10g` |
+| Statistics initialization after a datapath reset (init bits, no sweep) | every counter equal to the model with events from the first cycles after the register reset and a soft reset; `INIT_DONE` reads 1 from the second cycle after the release (earlier tree with the init sweep: the first status read with it set at most 91 / 92 core cycles after the release; not re-measured) | within 1,344 core cycles | `make test-stats_reset_25g`, `make test-sensor_stats_reset_10g` |
+| Statistics at the worst legal event rate: 600 back-to-back received 64-octet PFC frames of every class, forwarded (RX pipe B), with back-to-back sent PFC frames of every class; a snapshot and a clear during a burst (runs of the change's branch) | every counter equal to the model, `STATS_OVF_COUNT` 0, `a_no_src_overflow` silent; snapshot done 161 and clear 166 core cycles after their command, inside the burst | every counter exact; no silent loss | `make test-stats_pfc_rate_25g` |
 | Statistics under random traffic with snapshot and clear, and over-rate bursts | 113 counters equal to the model in every round; over-rate bursts counted (`STATS_OVF_COUNT`) and flagged | every counter exact; no silent loss | `make test-stats_overrate`, `make test-stats_rmw` |
 | Clock gating: every gated clock off after the block goes idle (reset hold 16) | `cg_off_cycles_max` 30 / 29 core cycles (seeds 1, 2); sensor port 10G 29; one short received frame 30 (25G), 29 (10G), 30 (sensor port); receive-only traffic with `MERGE_EN` 34; with preemption, PFC and interrupt causes 34, sensor port 43 (seed 1, this branch) | within 64 core cycles | `make test-pwr_gate_idle_25g`, `make test-sensor_pwr_gate_idle_10g`, `make test-pwr_rev_rx1_25g`, `make test-pwr_rev_rx1_10g`, `make test-sensor_pwr_rev_rx1_10g`, `make test-pwr_rev_merge_rx_25g`, `make test-pwr_mix_25g`, `make test-sensor_pwr_mix_10g` |
+| Every gated clock off after a soft reset of an idle port (`PWR_CG_EN` 0x1FF, hold 16, four rounds; from the end of the release write to the gate's last edge; runs of the change's branch) | slowest gate 32.8 (gateway), 32.7 (sensor port) core cycles | within 64 core cycles | `make test-pwr_cg_soft_rst_25g`, `make test-sensor_pwr_cg_soft_rst_10g` |
+| Guard band with gating on: one frame of the last class per sweep point after the selector's clock has stopped, its arrival swept in 9 ns steps across the latest start that fits (105 points; runs of the change's branch) | every frame inside its window (25G: 35 of 105 waited for the next window; every frame at least 193 ns inside) | every frame in its window | `make test-gcl_gb_gated_25g`, `make test-gcl_gb_gated_10g`, `make test-sensor_gcl_gb_gated_10g` |
+| Preemptable class under a list without and with a Set-And-Hold-MAC entry before its close, 60 frames of 1514 octets each (runs of the change's branch) | every class-0 mPacket inside its window; with the hold, 1 (25G) and 12 (10G) frames cut at it, all delivered whole | every mPacket in its window | `make test-gcl_preempt_gb_25g`, `make test-gcl_preempt_gb_10g`, `make test-sensor_gcl_preempt_gb_10g` |
 | RX start-of-frame wake: margin from the RX MAC's first gated edge to the frame's first word at its input, arrival swept against the gate's close, clock phase and +-100 ppm | `rx_wake_margin_cycles_min` 9 (25G), 28 (gateway 10G), 14 (sensor port); wake latency max 5.0 core cycles; no word lost | margin of at least 1 cycle, no loss at line rate | `make test-pwr_wake_margin_25g`, `make test-pwr_wake_margin_10g`, `make test-sensor_pwr_wake_margin_10g` |
 | RX start-of-frame hold against the wait of each start word from its wake pulse to the RX MAC, rate-adapter FIFO at its highest level (+100/-100 ppm), 0 and -100/+100 ppm (runs of this branch) | wait at most 21 core cycles of a hold of 36 (25G), 53 of 84 (gateway 10G), 28 of 44 (sensor port 10G): `rx_sof_hold_slack_min_cycles` 15, 31, 16 (seed 1) | slack of at least 1 cycle | `make test-pwr_sof_hold_25g`, `make test-pwr_sof_hold_10g`, `make test-sensor_pwr_sof_hold_10g` |
 | RX classifier command FIFOs under minimum frames and fragments of both contexts, discards, runts, host RX stalled with tail drops (runs of this branch) | at most 1 command in each FIFO and 1 in both together (gateway and sensor port, seeds 1, 2); no push into a full FIFO | the page's bound: 3 in both (gateway), 2 (sensor port) | `make test-preempt_rx_cmd_25g`, `make test-sensor_preempt_rx_cmd_10g` |
@@ -242,8 +263,9 @@ the runs of the branch of its tests):
 
 ## Known issues
 
-Tests that fail, listed as known issues (`<test>_KNOWN_ISSUE` in their make fragments; `make
-test` prints them as KNOWN and does not count them as failed):
+Tests that fail, listed as known issues (`<test>_KNOWN_ISSUE_<seed>` with its expected failure
+`<test>_KNOWN_FAIL_<seed>` in their make fragments; `make test` prints a marked seed's expected
+failure as KNOWN and does not count it as failed; every other failure of the test counts):
 
 - `fec_reset_25g` seed 2 (seed 1 passes): after `MAC_CTRL.SOFT_RST` under traffic and FEC
   bursts the host receives a 176-octet frame with a bad FCS that matches no frame sent, where
@@ -301,11 +323,10 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   that respond and its reception, or between the failure and the link's return, is not
   judged; the remote-fault case also loses block lock when the SerDes model switches streams.
   `preempt_vr_wait_25g` reaches the offsets where an express frame waits behind a started
-  verify or respond mPacket only by the calibrated aim (18 and 6 steps in seed 1). When the
-  link comes up after a silent line with `MERGE_EN` set, `preempt_verify_10g` saw two verify
-  mPackets back to back (62 ns apart) in one run of two: a second link event right after the
-  first would explain it (not probed); the test counts its verify mPackets from a `MERGE_EN`
-  restart 2 us after the link is up.
+  verify or respond mPacket only by the calibrated aim (18 and 6 steps in seed 1).
+  `preempt_verify_ret_10g` and its sensor twin check three verify mPackets one verify time
+  apart after every link return and soft reset; their check that the first verify comes
+  within one verify time of the link coming up is loose.
 - BASE-R FEC: the reference model's constants (g(x), PN-2112 seed, T = SH.1 XOR D8, the block
   layout) agree with an independent Python encoder written from the same public descriptions,
   but were not checked against the Annex 74A example tables; n = 4, m = 8, the error
@@ -344,11 +365,17 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   are reached by no test (no power test drops a timestamp completion while STATS is closed),
   and planted faults in copies of the tree made `f_txq_host_core`, `f_rxcls_core_host` and
   `f_rxcls_host_core` fire (test plan, "Power"); `vg_pwr_gate_sva` now skips its idle-flag
-  check in the cycles of a datapath reset (asynchronous, it may change a closed unit's flag). `pwr_rev_mm_rst_25g` resets the datapath with a verify event pending in pwr's merge-event
-  register (2 of 121 soft resets met it, seed 1): no `a_mm_*` property fired. After a soft
-  reset with gating on, STATS closes 81 to 92 core cycles after the idle moment (its init
-  sweep runs), above the 64 of the idle target; that test does not judge those gaps. A shaper loses up to two cycles of idleSlope
-  when its class starts waiting while the selector's clock is stopped. The RX start-of-frame
+  check in the cycles of a datapath reset (the reset clears a closed unit's flag without an
+  edge of its gated clock). `pwr_rev_mm_rst_25g` resets the datapath with a verify event pending in pwr's merge-event
+  register (2 of 121 soft resets met it, seed 1): no `a_mm_*` property fired. A shaper loses up to two cycles of idleSlope
+  when its class starts waiting while the selector's clock is stopped. A gate change of a
+  class whose shaper credit is not zero wakes the selector (a recovering negative credit keeps
+  its clock running until it reaches zero). After a gap of the selector's clock with a
+  schedule running, the guard band uses no result in its first four gated cycles (a grant rises five
+  cycles after the clock reopens at the earliest); with no schedule running no cycle is added.
+  About ten pointer-synchronizer flops of the TX queue's host FIFO run on the ungated core
+  clock, and a host holding TVALID against a full buffer keeps the selector, merge, framer and
+  statistics clocked. The RX start-of-frame
   hold (36, 84 or 44 cycles per configuration and speed) is measured against the start words'
   wait in the rate adapter at +-100 ppm with the FIFO at its highest level (`make
   test-pwr_sof_hold_25g` and the 10G tests; results table). The quiesce accept waits at least 10 cycles in DRAIN (the ingress
@@ -441,16 +468,22 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   just after the express frame's /T/, did not raise it either; whether the aim met the word
   after the EOF was not probed). A frame dropped anyway (runt, bad FCS, discarded reassembly) that meets a full
   class is counted as a tail drop, as the page's order of records says.
-- Statistics: back-to-back TX PFC frames with every class enabled plus software reads of the
-  same pipe every 12 cycles exceed one update per cycle in TX pipe B (1.036), and
-  back-to-back received PFC frames with every class enabled and `FWD_CTL` set exceed it in RX
-  pipe B with no software access (1.048): statistics page, "Worst legal event rate per pipe"
-  (by reasoning; no top-level test at that rate was written, and an RTL change to meet it
-  belongs to the unit's designer).
-  The unit clears its counter RAMs after every datapath reset (init bits and the init sweep,
-  `STATS_STATUS.INIT_DONE`); `stats_reset_25g` and `sensor_stats_reset_10g` send events from
-  the first cycles after the register reset and after a soft reset (no RX event falls inside
-  the sweep after a soft reset: the PCS relocks first).
+- Statistics: each direction has a third counter pipe in flops (per-class frame and PFC
+  counters) and the TX queue's drop counters moved to TX pipe B, so that by reasoning every
+  pipe stays below one update per cycle at its worst legal rate (highest 0.94 at 25G with a
+  software access every 12 cycles; statistics page, "Worst legal event rate per pipe"; no make
+  target measures the per-pipe loads). `stats_pfc_rate_25g` drives RX pipe B at its worst
+  rate, but its APB reads of TX pipe B come about every 25 core cycles (an APB read takes 16
+  host cycles), so the "reads every 12 cycles" case of TX pipe B is not reached at the top
+  level; main lost no TX event there. An RX frame with several error kinds in every slot could
+  reach 1.13 updates per cycle in RX pipe A (not legal traffic; a loss would be counted in
+  `STATS_OVF_COUNT`). The txq drop-record rate of 0.64 per cycle is an upper bound not
+  analysed further. The unit clears its counters after every datapath reset by per-counter
+  init bits alone (no sweep; `STATS_STATUS.INIT_DONE`); `stats_reset_25g` and
+  `sensor_stats_reset_10g` send events from the first cycles after the register reset and
+  after a soft reset. The hand-run `stats_noinit` planted bug of
+  `dv/scripts/run_mutants_tb.py` takes four `rtl/stats` files of an earlier tree and was not
+  run against the present pipe (it may no longer build).
   Starts that are not a frame (a control character in the start word, a start ended at once)
   are no longer counted anywhere (they were counted only in the RX MAC window). MAC control
   frames dropped by the classifier are counted in `RX_FILTER_DROPS` with the address misses.
@@ -519,25 +552,36 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   `vg_psfp.v` has about 680 lines of logic, past the 600 of the coding standard. The stream
   gates and the per-filter counter pipe have no bound checker of their own beyond
   `vg_psfp_gates_sva`, and the shapers' reservation (`res_ok`) none.
-- Statistics worst legal event rate (statistics page, "Worst legal event rate per pipe", by
-  reasoning): TX pipe B reaches 1.036 updates per cycle with back-to-back PFC frames of every
-  class and software reads every 12 cycles, RX pipe B 1.048 with forwarded PFC frames and no
-  software access: above the one update per cycle of a pipe, so events could be lost
-  (counted in `STATS_OVF_COUNT`) and snapshot or clear sweeps stall. Not changed in the RTL
-  and not tested at that rate.
 - Random stimulus depends on the build: a seed reproduces a run only with the same sources.
-- Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative slack in either
-  configuration; after layout the slack will be smaller. Test-mode timing of
+- Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative setup slack
+  in either configuration; after layout the slack will be smaller. With the top-level SDC's
+  minimum delays of 0 (`-min`, since the integrator's hold figures are not known) the hold
+  check at the top-level ports, by OpenSTA on the synthesized sensor-port netlist with ideal
+  clocks and outside a make target, is negative before placement: -16.9 ps (BC) and -28.2 ps
+  (WC) on about 70 input endpoints (the 64 `pma_rx_data` bits, resets at their synchronizers,
+  `capture_in`, signal detect, one TVALID); the old SDC (0.3 x period as the minimum too) had
+  hidden them. No layout of the top level's own cells has run, so their hold buffering is not
+  shown; outputs are positive (+38.5 / +80.3 ps). Test-mode timing of
   `dft_cg_test_en` is not analysed (mission-mode case setting in the SDC, `syn/README.rst`).
 - Layout (`make pnr BLOCKS=<unit> PNR_GLS=0`, sensor-port parameters, unit by unit; table in
-  `syn/README.rst` for rxra): four of the twelve units have been laid out, none on this tree.
+  `syn/README.rst` for rxra): of the thirteen units (counted from the RTL by
+  `syn/rtl_units.py`; `make pnr` fails on a unit of the top level without a block), three
+  have been laid out (rxra and pwr signed off, txmm not), none on this tree; pcs_rx with the BASE-R FEC decoder that ships
+  (46,194 cells, past one run here) is not. Four of the decoder's five stages, sub-unit blocks
+  of `make pnr`, were laid out on this tree's RTL (commit 6ce3933, 0 DRC, 0 unrouted, WC / BC
+  setup and hold in ps): `fec_dec_lock` 270 cells +698.9 / +21.9, +924.1 / +8.9;
+  `fec_dec_syn` 1,298 cells +625.3 / +32.4, +893.1 / +12.3; `fec_dec_align` 2,237 cells
+  +290.0 / +35.7, +744.4 / +13.1; `fec_dec_trap` 5,830 cells +688.7 / +23.5, +918.6 / +9.6.
+  `fec_dec_out` (27,969 cells) and the rest of pcs_rx (not a block: the stock flow does not
+  lay out a netlist with the decoder left out) are not laid out, nor pcs_tx with its FEC
+  encoder (17,358 cells).
   rxra (earlier tree): every net routed, 0 DRC violations, worst setup +35.7 ps (WC), hold
   +25.2 ps (BC). pwr (commit 82a7bd4, before the stream-filtering window and interrupt causes
   reached it): 3,838 cells synthesized (12,952 placed with fill and taps), 0 DRC, 0 of 5,528
   nets unrouted, setup +531.0 / +868.2 ps and hold +51.8 / +18.5 ps at WC / BC; its first
   layout (commit c5a9782) failed setup by -389.7 ps on the one combinational port-to-port
-  path, block lock to the merge's link level, now registered (`pwr_link_ok`). pcs_rx (commit
-  c5a9782; rtl/pcs_rx and rtl/fec unchanged since): 7,777 cells synthesized, 0 DRC, 0 of 9,064
+  path, block lock to the merge's link level, now registered (`pwr_link_ok`). pcs_rx without
+  FEC (`HAS_FEC` 0, commit c5a9782): 7,777 cells synthesized, 0 DRC, 0 of 9,064
   unrouted, setup +326.0 / +769.5 ps, hold +55.9 / +16.1 ps. txmm: not signed off after two
   attempts: the first stopped in the clock-tree step at the resizer's hold-buffer limit (976
   buffers: every port-to-register path needed the whole insertion delay against a minimum
@@ -551,8 +595,8 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   with its reason) or registers; not done. txfr (14,905 cells) was stopped after 2 h 50 min
   in detailed routing on the loaded machine (2,935 violations after the first pass). rxmac,
   pcs_tx, stats, txq, rxcls, tsu, tsel, psfp and the top level's own cells were not laid out;
-  rxcls, tsu, tsel and psfp are past the 30,000 cells of one run here. rxra, pwr and pcs_rx
-  were signed off with the minimum input delays at the ideal clock edge (stricter for hold
+  rxcls, tsu, tsel, psfp, stats and pcs_rx are past the 30,000 cells of one run here. rxra,
+  pwr and the pcs_rx without FEC were signed off with the minimum input delays at the ideal clock edge (stricter for hold
   than the current SDC). The gate-level checks (reset from X, `sensor_loopback_10g` on the
   netlist) passed on an earlier tree and were not repeated; neither configuration was
   synthesized on this tree (`make synth` figures are of commit a9067b5).
