@@ -506,12 +506,20 @@ independent start-block probe; RX_EN stays low. Gateway at 25G unless the row sa
      - ``tx_reset_traffic``
      - Eight rounds with frames in flight: soft reset (configuration kept), each external reset
        alone, all four together, soft and core reset with the buffer full and TREADY low;
-       TREADY low during the datapath reset; no corrupted frame before it; after it the buffer
-       empty, ``STATS_STATUS.INIT_DONE`` set and every statistics counter of both banks zero
+       TREADY low during the datapath reset. The host stops mid-frame at the reset: one in
+       reset itself (host reset, all four) drops TVALID at once; any other keeps the
+       AXI4-Stream rule, presents no new beat and holds a presented one until it transfers
+       after the release (interface page, "Host TX stream"); ``a_stim_hold`` checks the hold
+       up to the cycle in which the datapath reset reaches ``clk_host`` (it is off in that
+       reset). No corrupted frame before the reset; after it the buffer empty,
+       ``STATS_STATUS.INIT_DONE`` set and every statistics counter of both banks zero
        with no ``STATS_CMD.CLEAR`` (every round's reset is a datapath reset, which clears them:
        statistics unit page, "Initialization after reset"; the round counted frames before
-       it), the host's frame tail discarded (TX_TAIL_DROPS 1), a new burst complete and in
-       order, every TX counter against the model counted from that zero.
+       it), the host's frame tail discarded (TX_TAIL_DROPS 1; a held beat that was its frame's
+       first starts a frame after the reset instead, sent whole and checked on the line, the
+       buffer-empty check then made once it has drained; a held beat with TLAST is the whole
+       tail; seeds 1 to 3 reached neither case), a new burst complete and in order, every TX
+       counter against the model counted from that zero.
      - ``cg_reset.x_kind_traffic``
      - none
    * - resets at sub-cycle points

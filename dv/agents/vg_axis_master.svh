@@ -2,7 +2,11 @@
 // bytes_per_beat octets, TKEEP contiguous from bit 0 on the last beat, TDEST on every beat,
 // TUSER = {abort, tsid, tscmd} (abort from the frame's abort_beat on). gap_pct is the chance of
 // an idle cycle before each beat; 0 drives back-to-back frames with no gap. Drives after the
-// rising edge and sees a transfer at the next edge with TVALID and TREADY high.
+// rising edge and sees a transfer at the next edge with TVALID and TREADY high. stop ends the
+// frame being driven at the next clock edge, a beat waiting on TREADY included (a host whose own
+// reset is asserted); with hold_on_stop set, stop ends it at the next beat boundary instead: a
+// beat already presented stays, stable, until it transfers (AXI4-Stream), and no beat is
+// presented after stop.
 class vg_axis_master;
   string             name;
   virtual vg_axis_if vif;
@@ -14,6 +18,7 @@ class vg_axis_master;
   longint            stall_cycles = 0;
   bit                busy = 1'b0;
   bit                stop = 1'b0;
+  bit                hold_on_stop = 1'b0;
 
   function new(string name, virtual vg_axis_if vif, int bytes_per_beat);
     this.name = name;
@@ -55,6 +60,10 @@ class vg_axis_master;
         vif.tvalid <= 1'b0;
         @(posedge vif.clk);
       end
+      if (stop && hold_on_stop) begin
+        vif.tvalid <= 1'b0;
+        return;
+      end
       for (int i = 0; i < bytes_per_beat; i++) begin
         if (base + i < n) begin
           d[8*i+:8] = f.data[base+i];
@@ -73,7 +82,7 @@ class vg_axis_master;
       do begin
         @(posedge vif.clk);
         if (!vif.tready) stall_cycles++;
-      end while (!(vif.tready === 1'b1) && !stop);
+      end while (!(vif.tready === 1'b1) && !(stop && !hold_on_stop));
       beats_sent++;
     end
     f.t_end = $realtime;

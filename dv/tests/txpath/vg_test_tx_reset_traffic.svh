@@ -8,13 +8,20 @@
 // 6. all four external resets together: registers at their reset values;
 // 7, 8. a soft reset and an external core reset while the buffer is full and TREADY is low
 //    (TX_EN low, the host blocked mid-frame).
-// The host is still sending when the reset is asserted and stops mid-frame just after it (a
-// beat waiting on TREADY is not withdrawn before the reset). TREADY must be low while the
+// The host is still sending when the reset is asserted and stops mid-frame just after it. A
+// host whose own reset (rst_host_n) is asserted drops TVALID at its next edge; any other host
+// keeps the AXI4-Stream rule (interface page, "Host TX stream"): it presents no new beat, and a
+// beat it has presented stays until it transfers, which is after the release when TREADY is low
+// (the beat then belongs to the frame's remaining beats). TREADY must be low while the
 // datapath reset is asserted. Before the reset every line frame must match the model (frames in
 // flight may be lost, none corrupted). After it: the link comes back, the buffer is empty
 // (TXQ_FREE all pages); a host that was in the middle of a frame and was not reset itself sends
 // that frame's remaining beats, which txq must discard (nothing on the line, TX_TAIL_DROPS 1);
-// then a new burst must arrive complete, in order, against the model. The statistics counters:
+// a held beat that was its frame's first (no beat of it transferred before the reset) starts a
+// frame after the reset, which the host sends whole and the line must carry as the model
+// predicts (the buffer-empty check after the release is then not made, one page being that
+// frame's; the check after the traffic that follows still is); then a new burst must arrive
+// complete, in order, against the model. The statistics counters:
 // every reset of each round is a datapath reset, after which the statistics unit clears every
 // counter itself (the statistics unit page, "Initialization after reset"): after the reset
 // STATS_STATUS.INIT_DONE reads 1 and every counter of both banks reads zero (the round's
@@ -31,11 +38,35 @@ class vg_test_tx_reset_traffic extends vg_txp_base;
     watchdog_cycles = 12_000_000;
   endfunction
 
-  // The host driver stops at its next clock edge (mid-frame) and drives TVALID low.
+  // A host in reset itself: the driver stops at its next clock edge (mid-frame) and drives
+  // TVALID low.
   task stop_host();
     env.tx_drv.stop = 1'b1;
     while (env.tx_drv.busy) @(posedge env.g_host.vif.clk);
     env.tx_drv.reset_outputs();
+    @(posedge env.g_host.vif.clk);
+  endtask
+
+  // A host not in reset: the driver stops at its next beat boundary. It presents no new beat; a
+  // beat it presents stays until it transfers (AXI4-Stream), so this returns at once and
+  // finish_stop_held, after the release, waits for that beat.
+  task stop_host_held();
+    env.tx_drv.hold_on_stop = 1'b1;
+    env.tx_drv.stop = 1'b1;
+    @(posedge env.g_host.vif.clk);
+  endtask
+
+  // After the release: the beat held through the reset transfers (TREADY rises once the
+  // datapath leaves reset), then TVALID goes low. Fails if it never transfers.
+  task finish_stop_held(string tag);
+    int n = 0;
+    while (env.tx_drv.busy && n < 2000) begin
+      @(posedge env.g_host.vif.clk);
+      n++;
+    end
+    if (env.tx_drv.busy) fail({tag, ": the beat held through the reset never transferred"});
+    env.tx_drv.reset_outputs();
+    env.tx_drv.hold_on_stop = 1'b0;
     @(posedge env.g_host.vif.clk);
   endtask
 
@@ -97,6 +128,9 @@ class vg_test_tx_reset_traffic extends vg_txp_base;
     int flushed;
     int nb_done = 0;
     bit mid = 1'b0;
+    bit held = 1'b0;  // a beat presented and not transferred while the reset was asserted
+    bit held_first = 1'b0;  // that beat was its frame's first: the frame starts after the reset
+    bit host_reset = (kind == 2) || (kind == 1 && dom == 0);
     string doms[4] = '{"host", "core", "tx_pma", "rx_pma"};
     string   tag = (kind == 0) ? "soft_reset" : (kind == 1) ? {"external_reset_", doms[dom]} :
         "all_external_resets";
@@ -151,9 +185,12 @@ class vg_test_tx_reset_traffic extends vg_txp_base;
       0: begin
         // The datapath reset is asserted once the write of SOFT_RST has completed.
         wr(16'h0010, 32'h101 | (32'(s25g) << 4));
-        stop_host();
-        mid = hmon.in_frame;
+        stop_host_held();
         rdy_window_open();
+        // TREADY is low from here to the release (checked): no beat transfers in between, so
+        // the monitor's frame state is the one the reset met.
+        mid = hmon.in_frame;
+        held = env.tx_drv.busy;
         env.g_core.wait_cycles($urandom_range(200, 20));
         rdy_chk = 1'b0;
         wr(16'h0010, 32'h001 | (32'(s25g) << 4));
@@ -162,9 +199,11 @@ class vg_test_tx_reset_traffic extends vg_txp_base;
         vg_clk_rst_gen g = (dom == 0) ? env.g_host : (dom == 1) ? env.g_core :
             (dom == 2) ? env.g_txp : env.g_rxp;
         g.assert_reset();
-        stop_host();
-        mid = hmon.in_frame && dom != 0;
+        if (host_reset) stop_host();
+        else stop_host_held();
         rdy_window_open();
+        mid = hmon.in_frame && !host_reset;
+        held = env.tx_drv.busy && !host_reset;
         g.release_reset($urandom_range(30, 8));
         rdy_chk = 1'b0;
       end
@@ -184,25 +223,43 @@ class vg_test_tx_reset_traffic extends vg_txp_base;
            tag,
            rdy_high
            ));
-    // The frame the host was in the middle of, and how many of its beats were transferred.
-    if (mid) begin
+    if (!host_reset) finish_stop_held(tag);
+    held_first = held && !mid;
+    $display("INFO  %s: %s: host mid-frame %0b, beat held through the reset %0b", name, tag, mid,
+             held);
+    // The frame the host was in the middle of (or had presented the first beat of), and how
+    // many of its beats were transferred (the held beat included); a held last beat completes
+    // the tail, leaving none to send.
+    if (mid || held_first) begin
       int ip = burst_q.size() - 1 - flushed;
-      nb_done = hmon.nb;
-      if (ip < 0 || nb_done * hb >= burst_q[ip].data.size()) begin
+      int nbeats;
+      bit ok = (ip >= 0);
+      if (ok) begin
+        nbeats = (burst_q[ip].data.size() + hb - 1) / hb;
+        nb_done = hmon.nb;
+        ok = hmon.in_frame ? (nb_done < nbeats) : (mid && nb_done == nbeats);
+      end
+      if (!ok) begin
         fail({tag, ": test bookkeeping: frame in progress at the reset not found"});
         mid = 1'b0;
+        held_first = 1'b0;
       end else begin
-        for (int i = 0; i < nb_done * hb; i++)
-        if (burst_q[ip].data[i] != hmon.acc[i]) begin
-          fail({tag, ": test bookkeeping: frame in progress does not match the host beats"});
-          mid = 1'b0;
-          break;
-        end
-        if (mid) in_prog = burst_q[ip];
+        if (hmon.in_frame)
+          for (int i = 0; i < nb_done * hb; i++)
+          if (burst_q[ip].data[i] != hmon.acc[i]) begin
+            fail({tag, ": test bookkeeping: frame in progress does not match the host beats"});
+            ok = 1'b0;
+            mid = 1'b0;
+            held_first = 1'b0;
+            break;
+          end
+        if (ok) in_prog = burst_q[ip];
       end
     end
     env.g_core.wait_cycles(200);
-    hmon.abandon();
+    // A frame started after the reset (held first beat) stays in the monitor: it is completed
+    // below and predicted whole.
+    if (!held_first) hmon.abandon();
     env.tx_drv.stop = 1'b0;
     // Fresh checkers for the traffic after the reset.
     sb = new({"sb_txline_after_", tag});
@@ -234,7 +291,8 @@ class vg_test_tx_reset_traffic extends vg_txp_base;
       wait_link(300);
       wr(16'h0020, 32'hfff);
     end
-    check_buffer_empty({"after ", tag});
+    // With a frame started after the reset, its page is taken: checked once it has drained.
+    if (!held_first) check_buffer_empty({"after ", tag});
     after_reset(kind, dom, tag);
     begin
       // Every reset of the rounds resets the datapath: the counters read zero, with no clear.
@@ -253,19 +311,23 @@ class vg_test_tx_reset_traffic extends vg_txp_base;
     // beats to TLAST are that frame's tail, discarded by txq and counted in TX_TAIL_DROPS
     // (TX queue manager page, "Frame tail after a reset"). The host monitor's view of the tail
     // is not predicted; the line is still checked (a tail sent as a frame is unexpected).
-    if (mid) begin
+    if ((mid || held_first) && in_prog.data.size() > nb_done * hb) begin
       vg_frame t = in_prog.copy();
       int      nf = hmon.frames;
       t.data = new[in_prog.data.size() - nb_done * hb];
       foreach (t.data[i]) t.data[i] = in_prog.data[nb_done*hb+i];
       t.abort = 1'b0;
-      $display("INFO  %s: %s: the host sends the tail of its frame (%0d of %0d octets)", name, tag,
-               t.data.size(), in_prog.data.size());
-      skip_host_frames++;
+      $display("INFO  %s: %s: the host sends the %s of its frame (%0d of %0d octets)", name, tag,
+               mid ? "tail" : "rest", t.data.size(), in_prog.data.size());
+      if (mid) skip_host_frames++;
       send(t);
       while (hmon.frames == nf) env.g_host.wait_cycles(10);
       env.g_core.wait_cycles(50);
-      mdl.n_tail = 1;
+    end
+    if (mid) mdl.n_tail = 1;
+    if (held_first) begin
+      wait_drained(2_000_000);
+      check_buffer_empty({"after ", tag, " and the frame started after it"});
     end
     // Clean traffic after the reset, counted from zero.
     burst(40);
