@@ -1671,7 +1671,11 @@ Checkers of these tests:
      - ``pwr_dft_25g`` (seed 1)
      - ``dft_cg_test_en`` high from power-on, ``PWR_CG_EN`` all ones with hold 0: through six
        traffic bursts and idle no gate stops, ``PWR_CG_STATUS`` reads all running, every
-       window answers. After ``dft_cg_test_en`` falls the gates stop on idle.
+       window answers. After ``dft_cg_test_en`` falls the gates stop on idle. A static DFT
+       level (power page, "Clock gating"), it falls with the host streams idle, just after a
+       rising edge of ``clk_host``: it reaches ``s_axis_tx_tready`` combinationally (the
+       TXQ_HOST ``pwr_run``, whose enable is low on idle), so a change between ``clk_host``
+       edges moves TREADY between edges, which the edge checker flags.
      - none
      - none
    * - gate close time after a soft reset

@@ -158,9 +158,21 @@ class vg_pwr_test_gate extends vg_pwr_test_base;
         fail($sformatf("round %0d: PWR_CG_STATUS 0x%08x with dft_cg_test_en high", r, v));
       closed_window_accesses_open(r);
     end
-    // dft_cg_test_en falls: the gates stop on idle.
-    @(negedge env.g_core.vif.clk);
-    env.misc.dft_cg_test_en = 1'b0;
+    // dft_cg_test_en falls: the gates stop on idle. It is a static DFT level (power page,
+    // "Clock gating"): it changes here with both host streams idle and just after a rising
+    // edge of clk_host, as a host-side register would drive it. It reaches s_axis_tx_tready
+    // combinationally (pwr_run of TXQ_HOST, with the TXQ_HOST enable low on idle), so a change
+    // between clk_host edges would move TREADY between edges (the edge checker fires).
+    begin
+      int n = 0;
+      do begin
+        @(posedge env.g_host.vif.clk);
+        n++;
+      end while ((env.tx_drv.vif.tvalid !== 1'b0 || env.rx_slv.vif.tvalid !== 1'b0 ||
+                  env.cpl_slv.vif.tvalid !== 1'b0) && n < 10000);
+      if (n >= 10000) fail("host streams not idle before dft_cg_test_en falls");
+      env.misc.dft_cg_test_en <= 1'b0;
+    end
     chk.set_mask(vg_pwr_model::CG_ALL, 50, vg_pwr_model::CG_ALL);
     chk.close_gap_now();
     chk.gaps_on = 1'b1;
