@@ -1885,9 +1885,12 @@ Checkers of these tests:
      - ``pwr_rev_mm_rst_25g`` (seed 1)
      - ``TXMM_CTRL`` = MERGE_EN, VERIFY_DIS, ``PWR_CG_EN`` all ones. Trials: once TXMM is
        stopped, a partner verify mPacket (SMD-V) and, d core cycles after it is queued,
-       ``MAC_CTRL.SOFT_RST`` set for 64 cycles and cleared, link awaited; d = 0, 2, .. 240 until
-       three datapath resets began or ended with pwr's merge-event input register set (counted
-       by ``vg_pwr_hs_sva`` in ``vg_sva_meas_pkg``); the test fails if none did. The
+       ``MAC_CTRL.SOFT_RST`` set for 64 cycles and cleared, link awaited; d = 0, 1, .. 120 in
+       up to three passes (the window is about two cycles wide and moves with the phase of
+       ``clk_core`` to ``clk_host`` at the register write, so every d is tried at other
+       phases in each pass) until three datapath resets began or ended with
+       pwr's merge-event input register set (counted by ``vg_pwr_hs_sva`` in
+       ``vg_sva_meas_pkg``); the test fails if none did. The
        ``a_mm_*`` properties (capture, held, once, source, bound) check every cycle around the
        resets. Then host TX and partner frames as the model predicts (scoreboards); the gating
        monitor is not judged.

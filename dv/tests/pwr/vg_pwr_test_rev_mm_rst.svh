@@ -3,10 +3,13 @@
 // 25G, PWR_CG_EN all ones. TXMM_CTRL = MERGE_EN and VERIFY_DIS (preemption active, no verify of
 // its own). Trials: once TXMM is stopped, a partner verify mPacket (SMD-V, 60 zero octets and
 // their mCRC) and, d core cycles after it is queued, SOFT_RST set (held 64 cycles, then
-// cleared, link awaited), d stepping by 2 over 0 .. 240, so that the soft reset reaches the
-// block around the cycle in which the RX MAC's verify event enters the register (the register
-// holds it until TXMM runs, about two cycles). The transfer checker vg_pwr_hs_sva counts the
-// datapath resets that begin, or end, with the register set (vg_sva_meas_pkg); its a_mm_*
+// cleared, link awaited), d stepping by 1 over 0 .. 120 in up to three passes, so that the soft
+// reset reaches the block around the cycle in which the RX MAC's verify event enters the
+// register (the register holds it until TXMM runs, about two cycles). The window is about two
+// cycles wide and its d depends on the phase of clk_core to clk_host at the register write and
+// on where the partner's framer starts the mPacket; a step of 1 puts about two trials in it
+// per pass, and each pass meets it at other phases. The transfer checker vg_pwr_hs_sva counts
+// the datapath resets that begin, or end, with the register set (vg_sva_meas_pkg); its a_mm_*
 // properties (capture, held, once, source, bound) check every cycle around them; the sweep
 // stops after three such resets. Fails unless a reset met a pending event. Then host TX and
 // partner frames pass as the model predicts (line and host RX scoreboards); the gating
@@ -37,7 +40,8 @@ class vg_pwr_test_rev_mm_rst extends vg_pwr_test_rev_merge_rx;
     // The gating monitor does not judge the idle gaps of the sweep: after each soft reset the
     // statistics unit's init sweep keeps STATS running (statistics page, "Reset").
     chk.gaps_on = 1'b0;
-    for (int d = 0; d <= 240; d += 2) begin
+    for (int n = 0; n < 3 * 121; n++) begin
+      int d = n % 121;
       hits = vg_sva_meas_pkg::pwr_mm_rst_hits;
       wait_closed(9'h1 << vg_pwr_model::G_TXMM, 2000, $sformatf("before trial d %0d", d));
       env.serdes.lp.framer.push(vr_mpacket(8'h07));
@@ -52,7 +56,9 @@ class vg_pwr_test_rev_mm_rst extends vg_pwr_test_rev_merge_rx;
       trials++;
       env.g_core.wait_cycles(500);
       if (vg_sva_meas_pkg::pwr_mm_rst_hits != hits)
-        $display("INFO  %s: d %0d: soft reset with a merge event pending", name, d);
+        $display(
+            "INFO  %s: pass %0d, d %0d: soft reset with a merge event pending", name, n / 121, d
+        );
       if (vg_sva_meas_pkg::pwr_mm_rst_hits >= 3) break;
     end
     $display("INFO  %s: %0d soft resets, %0d began or ended with a merge event pending", name,
