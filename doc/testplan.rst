@@ -517,9 +517,10 @@ independent start-block probe; RX_EN stays low. Gateway at 25G unless the row sa
        statistics unit page, "Initialization after reset"; the round counted frames before
        it), the host's frame tail discarded (TX_TAIL_DROPS 1; a held beat that was its frame's
        first starts a frame after the reset instead, sent whole and checked on the line, the
-       buffer-empty check then made once it has drained; a held beat with TLAST is the whole
-       tail; seeds 1 to 3 reached neither case), a new burst complete and in order, every TX
-       counter against the model counted from that zero.
+       buffer-empty check then made once it has drained, except after a core reset, where the
+       configuration's soft reset cuts that frame and the rest is a tail; a held beat with
+       TLAST is the whole tail; seeds 1 to 3 reach neither case), a new burst complete and in
+       order, every TX counter against the model counted from that zero.
      - ``cg_reset.x_kind_traffic``
      - none
    * - resets at sub-cycle points

@@ -19,9 +19,10 @@
 // that frame's remaining beats, which txq must discard (nothing on the line, TX_TAIL_DROPS 1);
 // a held beat that was its frame's first (no beat of it transferred before the reset) starts a
 // frame after the reset, which the host sends whole and the line must carry as the model
-// predicts (the buffer-empty check after the release is then not made, one page being that
-// frame's; the check after the traffic that follows still is); then a new burst must arrive
-// complete, in order, against the model. The statistics counters:
+// predicts (the buffer-empty check after the release is then made once that frame has
+// drained, one page being that frame's until then), except after a core reset, whose
+// configuration's soft reset cuts that frame (its remaining beats are then a tail); then a
+// new burst must arrive complete, in order, against the model. The statistics counters:
 // every reset of each round is a datapath reset, after which the statistics unit clears every
 // counter itself (the statistics unit page, "Initialization after reset"): after the reset
 // STATS_STATUS.INIT_DONE reads 1 and every counter of both banks reads zero (the round's
@@ -188,9 +189,10 @@ class vg_test_tx_reset_traffic extends vg_txp_base;
         stop_host_held();
         rdy_window_open();
         // TREADY is low from here to the release (checked): no beat transfers in between, so
-        // the monitor's frame state is the one the reset met.
+        // the monitor's frame state is the one the reset met, and TVALID high is a held beat
+        // (the stopped driver presents none and drives TVALID low in its gaps).
         mid = hmon.in_frame;
-        held = env.tx_drv.busy;
+        held = (env.tx_drv.vif.tvalid === 1'b1);
         env.g_core.wait_cycles($urandom_range(200, 20));
         rdy_chk = 1'b0;
         wr(16'h0010, 32'h001 | (32'(s25g) << 4));
@@ -203,7 +205,7 @@ class vg_test_tx_reset_traffic extends vg_txp_base;
         else stop_host_held();
         rdy_window_open();
         mid = hmon.in_frame && !host_reset;
-        held = env.tx_drv.busy && !host_reset;
+        held = (env.tx_drv.vif.tvalid === 1'b1) && !host_reset;
         g.release_reset($urandom_range(30, 8));
         rdy_chk = 1'b0;
       end
@@ -290,6 +292,13 @@ class vg_test_tx_reset_traffic extends vg_txp_base;
       expect_reg(16'h7000, 32'h0c01, 32'hffff, {tag, ": TXFR_CTRL kept"});
       wait_link(300);
       wr(16'h0020, 32'hfff);
+    end
+    // After a core reset the configuration sets the speed under a soft reset (integration
+    // guide, "Resets"): a frame that the held beat started after the core reset is cut by that
+    // soft reset, so its remaining beats are a tail.
+    if (held_first && core_reset) begin
+      mid = 1'b1;
+      held_first = 1'b0;
     end
     // With a frame started after the reset, its page is taken: checked once it has drained.
     if (!held_first) check_buffer_empty({"after ", tag});
