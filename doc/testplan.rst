@@ -530,11 +530,20 @@ independent start-block probe; RX_EN stays low. Gateway at 25G unless the row sa
      - ``tx_reset_traffic``
      - Eight rounds with frames in flight: soft reset (configuration kept), each external reset
        alone, all four together, soft and core reset with the buffer full and TREADY low;
-       TREADY low during the datapath reset; no corrupted frame before it; after it the buffer
-       empty, ``STATS_STATUS.INIT_DONE`` set and every statistics counter of both banks zero
+       TREADY low during the datapath reset. The host stops mid-frame at the reset: one in
+       reset itself (host reset, all four) drops TVALID at once; any other keeps the
+       AXI4-Stream rule, presents no new beat and holds a presented one until it transfers
+       after the release (interface page, "Host TX stream"); ``a_stim_hold`` checks the hold
+       up to the cycle in which the datapath reset reaches ``clk_host`` (it is off in that
+       reset). No corrupted frame before the reset; after it the buffer empty,
+       ``STATS_STATUS.INIT_DONE`` set and every statistics counter of both banks zero
        with no ``STATS_CMD.CLEAR`` (every round's reset is a datapath reset, which clears them:
        statistics unit page, "Initialization after reset"; the round counted frames before
-       it), the host's frame tail discarded (TX_TAIL_DROPS 1), a new burst complete and in
+       it), the host's frame tail discarded (TX_TAIL_DROPS 1; a held beat that was its frame's
+       first starts a frame after the reset instead, sent whole and checked on the line, the
+       buffer-empty check then made once it has drained, except after a core reset, where the
+       configuration's soft reset cuts that frame and the rest is a tail; a held beat with
+       TLAST is the whole tail; seeds 1 to 3 reach neither case), a new burst complete and in
        order, every TX counter against the model counted from that zero.
      - ``cg_reset.x_kind_traffic``
      - none
@@ -1806,7 +1815,11 @@ Checkers of these tests:
      - ``pwr_dft_25g`` (seed 1)
      - ``dft_cg_test_en`` high from power-on, ``PWR_CG_EN`` all ones with hold 0: through six
        traffic bursts and idle no gate stops, ``PWR_CG_STATUS`` reads all running, every
-       window answers. After ``dft_cg_test_en`` falls the gates stop on idle.
+       window answers. After ``dft_cg_test_en`` falls the gates stop on idle. A static DFT
+       level (power page, "Clock gating"), it falls with the host streams idle, just after a
+       rising edge of ``clk_host``: it reaches ``s_axis_tx_tready`` combinationally (the
+       TXQ_HOST ``pwr_run``, whose enable is low on idle), so a change between ``clk_host``
+       edges moves TREADY between edges, which the edge checker flags.
      - none
      - none
    * - gate close time after a soft reset
@@ -2018,9 +2031,12 @@ Checkers of these tests:
      - ``pwr_rev_mm_rst_25g`` (seed 1)
      - ``TXMM_CTRL`` = MERGE_EN, VERIFY_DIS, ``PWR_CG_EN`` all ones. Trials: once TXMM is
        stopped, a partner verify mPacket (SMD-V) and, d core cycles after it is queued,
-       ``MAC_CTRL.SOFT_RST`` set for 64 cycles and cleared, link awaited; d = 0, 2, .. 240 until
-       three datapath resets began or ended with pwr's merge-event input register set (counted
-       by ``vg_pwr_hs_sva`` in ``vg_sva_meas_pkg``); the test fails if none did. The
+       ``MAC_CTRL.SOFT_RST`` set for 64 cycles and cleared, link awaited; d = 0, 1, .. 120 in
+       up to three passes (the window is about two cycles wide and moves with the phase of
+       ``clk_core`` to ``clk_host`` at the register write, so every d is tried at other
+       phases in each pass) until three datapath resets began or ended with
+       pwr's merge-event input register set (counted by ``vg_pwr_hs_sva`` in
+       ``vg_sva_meas_pkg``); the test fails if none did. The
        ``a_mm_*`` properties (capture, held, once, source, bound) check every cycle around the
        resets. Then host TX and partner frames as the model predicts (scoreboards); the gating
        monitor is not judged.
