@@ -33,6 +33,12 @@ clk_rx_pma      same rates                       SerDes recovered RX parallel cl
 The four clocks are asynchronous to each other. The PMA clocks change frequency with the speed;
 change them only while ``MAC_CTRL.SOFT_RST`` is set.
 
+``dft_cg_test_en`` forces every clock gate open and reaches the gated units' ready and valid
+outputs through their run terms without a register (power page), so it is a static level: hold
+it low in mission mode and change it only while the host streams are idle, just after a
+``clk_host`` edge (as ``pwr_dft_25g`` does), or the host TX TREADY can change between
+``clk_host`` edges.
+
 Resets
 ------
 

@@ -195,8 +195,8 @@ two known issues below; its logs give figures close to those of the table but no
 in every row (for example quiesce accept 199 / 217 of 293 and 522 of 581, `tx_linerate_util`
 0.99997 / 1.00000, express start max 38.80), and only the rows that name it were taken from
 it. The gateway's synthesis figures are from a `make synth` run of commit a9067b5, the sensor
-port's from a `make synth CFG=sensor` run of commit d415ebb (this tree's RTL before the
-selector, statistics, reset-crossing and time-stamp changes merged after it).
+port's from a `make synth CFG=sensor` run of the RTL of a1ee19e with the flow's file-list fix
+(d2f0ac9), before this tree's selector, statistics, reset-crossing and time-stamp changes.
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -239,7 +239,7 @@ selector, statistics, reset-crossing and time-stamp changes merged after it).
 | Test runs (`.ci/run` of c67a36f) | 327 passed, 0 failed; 2 runs of the known-issue tests below failed (printed as KNOWN) | all pass | `make test` |
 | `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of c67a36f, the tree of this README less its last two sentences, 8 cores, empty HOME) | 45 min 53 s (289 CPU-minutes; formal 649 s beside the tests, mutants 971 s); closing line `441 passed, 0 failed` (make test 327 passed, 2 runs of the known-issue tests KNOWN; formal 20 of 20; coverage 53 checks, 3 KNOWN holes; mutants 32 of 32). The run before it (275415f, two layouts on the same machine): 54 min 11 s, `439 passed, 4 failed` (the two FEC runs now known issues, the grant proof's file list and mutant M12, mended in ff2beb5) | 30 minutes (aim) | `.ci/run` |
 | RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties (`.ci/run` of 275415f) | 96.04 % (1745 / 1817); 97.25 % (3787 / 3894); 22 of 22; 13 of 16, the other three known holes (KNOWN); units under 90 % (printed, not checked): common lines 83.5 %, psfp lines 89.1 % | 90 %; 90 %; all; all | `make coverage` |
-| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | commit a9067b5 (FEC, merge, selector, framer and TX queue changes of this release in; the RX classifier page links, the /E/ gap, the cut-through read and the guard-band summary came later and were not synthesized in both configurations): gateway 444,078 cells, 70,780 flops, core +404.7 ps, host +2262.2 ps, TX PMA +1648.3 ps, RX PMA +1412.5 ps; sensor port 291,384 cells, 49,364 flops, core +407.7 ps, host +2402.6 ps, TX PMA +1648.3 ps, RX PMA +1321.5 ps (`syn/README.rst`) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
+| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | commit a9067b5 (FEC, merge, selector, framer and TX queue changes of this release in; the RX classifier page links, the /E/ gap, the cut-through read and the guard-band summary came later and were not synthesized in both configurations): gateway 444,078 cells, 70,780 flops, core +404.7 ps, host +2262.2 ps, TX PMA +1648.3 ps, RX PMA +1412.5 ps; sensor port (a9067b5) 291,384 cells, 49,364 flops, core +407.7 ps, host +2402.6 ps, TX PMA +1648.3 ps, RX PMA +1321.5 ps; sensor port with the stream-filtering unit (RTL of a1ee19e, the first run of `make synth CFG=sensor` that reads the nested file lists): 382,006 cells, 62,879 flops, core +544.3 ps (tsu `u_rxts.xs1_q` to `d2_q`), host +2396.0 ps, TX PMA +1648.3 ps, RX PMA +1696.4 ps, psfp 61,929 cells (`syn/README.rst`) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
 
 BASE-R FEC figures (the same `.ci/run` of 2dc065c; every FEC run passed):
 
