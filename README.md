@@ -194,7 +194,7 @@ marks, the proof file-list fix and README) ran every test again and passed them 
 two known issues below; its logs give figures close to those of the table but not the same
 in every row (for example quiesce accept 199 / 217 of 293 and 522 of 581, `tx_linerate_util`
 0.99997 / 1.00000, express start max 38.80), and only the rows that name it were taken from
-it. The gateway's synthesis figures are from a `make synth` run of commit a9067b5, the sensor
+it. The gateway's synthesis figures are from a `make synth` run of this tree's RTL, the sensor
 port's from a `make synth CFG=sensor` run of the RTL of a1ee19e with the flow's file-list fix
 (d2f0ac9), before this tree's selector, statistics, reset-crossing and time-stamp changes.
 
@@ -239,7 +239,7 @@ port's from a `make synth CFG=sensor` run of the RTL of a1ee19e with the flow's 
 | Test runs (`.ci/run` of c67a36f) | 327 passed, 0 failed; 2 runs of the known-issue tests below failed (printed as KNOWN) | all pass | `make test` |
 | `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of c67a36f, the tree of this README less its last two sentences, 8 cores, empty HOME) | 45 min 53 s (289 CPU-minutes; formal 649 s beside the tests, mutants 971 s); closing line `441 passed, 0 failed` (make test 327 passed, 2 runs of the known-issue tests KNOWN; formal 20 of 20; coverage 53 checks, 3 KNOWN holes; mutants 32 of 32). The run before it (275415f, two layouts on the same machine): 54 min 11 s, `439 passed, 4 failed` (the two FEC runs now known issues, the grant proof's file list and mutant M12, mended in ff2beb5) | 30 minutes (aim) | `.ci/run` |
 | RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties (`.ci/run` of 275415f) | 96.04 % (1745 / 1817); 97.25 % (3787 / 3894); 22 of 22; 13 of 16, the other three known holes (KNOWN); units under 90 % (printed, not checked): common lines 83.5 %, psfp lines 89.1 % | 90 %; 90 %; all; all | `make coverage` |
-| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | commit a9067b5 (FEC, merge, selector, framer and TX queue changes of this release in; the RX classifier page links, the /E/ gap, the cut-through read and the guard-band summary came later and were not synthesized in both configurations): gateway 444,078 cells, 70,780 flops, core +404.7 ps, host +2262.2 ps, TX PMA +1648.3 ps, RX PMA +1412.5 ps; sensor port (a9067b5) 291,384 cells, 49,364 flops, core +407.7 ps, host +2402.6 ps, TX PMA +1648.3 ps, RX PMA +1321.5 ps; sensor port with the stream-filtering unit (RTL of a1ee19e, the first run of `make synth CFG=sensor` that reads the nested file lists): 382,006 cells, 62,879 flops, core +544.3 ps (tsu `u_rxts.xs1_q` to `d2_q`), host +2396.0 ps, TX PMA +1648.3 ps, RX PMA +1696.4 ps, psfp 61,929 cells (`syn/README.rst`) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
+| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway, the RTL of this tree (commit fc59d1b): 667,183 cells, 103,629 flops, core +608.2 ps (tsu `u_rxts.xs1_q` to `d2_q`; the selector's worst +654.2 ps), host +2359.0 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0; units psfp 128,278, rxcls 139,697, tsel 95,072, txq 76,672, stats 62,837, pcs_rx 47,060, tsu 44,391 cells; sensor port (commit a9067b5, before the stream-filtering unit) 291,384 cells, 49,364 flops, core +407.7 ps, host +2402.6 ps, TX PMA +1648.3 ps, RX PMA +1321.5 ps; sensor port with the stream-filtering unit (RTL of a1ee19e, the first run of `make synth CFG=sensor` that reads the nested file lists): 382,006 cells, 62,879 flops, core +544.3 ps (tsu `u_rxts.xs1_q` to `d2_q`), host +2396.0 ps, TX PMA +1648.3 ps, RX PMA +1696.4 ps, psfp 61,929 cells (`syn/README.rst`) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
 
 BASE-R FEC figures (the same `.ci/run` of 2dc065c; every FEC run passed):
 
@@ -366,16 +366,19 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   and planted faults in copies of the tree made `f_txq_host_core`, `f_rxcls_core_host` and
   `f_rxcls_host_core` fire (test plan, "Power"); `vg_pwr_gate_sva` now skips its idle-flag
   check in the cycles of a datapath reset (the reset clears a closed unit's flag without an
-  edge of its gated clock). `pwr_rev_mm_rst_25g` resets the datapath with a verify event pending in pwr's merge-event
-  register (2 of 121 soft resets met it, seed 1): no `a_mm_*` property fired. A shaper loses up to two cycles of idleSlope
-  when its class starts waiting while the selector's clock is stopped. A gate change of a
-  class whose shaper credit is not zero wakes the selector (a recovering negative credit keeps
-  its clock running until it reaches zero). After a gap of the selector's clock with a
-  schedule running, the guard band uses no result in its first four gated cycles (a grant rises five
-  cycles after the clock reopens at the earliest); with no schedule running no cycle is added.
-  About ten pointer-synchronizer flops of the TX queue's host FIFO run on the ungated core
-  clock, and a host holding TVALID against a full buffer keeps the selector, merge, framer and
-  statistics clocked. The RX start-of-frame
+  edge of its gated clock). `pwr_rev_mm_rst_25g` resets the datapath with a verify event pending
+  in pwr's merge-event register (its soft-reset offset swept in steps of one over 0 to 120, up
+  to three passes; 3 of 161 soft resets met it on seed 1, on runs of the test's branch): no
+  `a_mm_*` property fired; three passes do not prove the case is reached if latencies shift (the
+  test then fails by its reach check). A shaper loses up to two cycles of idleSlope when its
+  class starts waiting while the selector's clock is stopped. A gate change of a class whose
+  shaper credit is not zero wakes the selector (a recovering negative credit keeps its clock
+  running until it reaches zero). After a gap of the selector's clock with a schedule running,
+  the guard band uses no result in its first four gated cycles (a grant rises five cycles after
+  the clock reopens at the earliest); with no schedule running no cycle is added. About ten
+  pointer-synchronizer flops of the TX queue's host FIFO run on the ungated core clock, and a
+  host holding TVALID against a full buffer keeps the selector, merge, framer and statistics
+  clocked. The RX start-of-frame
   hold (36, 84 or 44 cycles per configuration and speed) is measured against the start words'
   wait in the rate adapter at +-100 ppm with the FIFO at its highest level (`make
   test-pwr_sof_hold_25g` and the 10G tests; results table). The quiesce accept waits at least 10 cycles in DRAIN (the ingress
@@ -395,6 +398,13 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   (TX framer page). `ptp_onestep_25g` and `ptp_onestep_10g` write ingress times into the
   reserved field (across a seconds boundary, also out-of-range values) and send the origin
   command, each updated frame compared with the model for its completion's time. `TSU_CTRL.RX_TS_EN` resets to 0.
+  With BASE-R FEC at 25G the one-step estimate reaches 1.304 core cycles (-3.338 ns) at the
+  k = n case of the free cut (time-stamp unit page, "Error budget": +-1 cycle there), inside the
+  test's budget of one core cycle plus the dropped fraction of a nanosecond;
+  `ptp_onestep_fec_25g` passed on the earlier tree as well (the prediction's fault showed only
+  at 10G there). `ptp_onestep_reset_*` catch a wrong first slot only when the reset's random
+  timing puts it outside the budget (the sensor port caught 1 of 13 resets on seed 1 of the
+  earlier tree, so it runs two seeds).
 - Flow control: with its 4 KB RX buffer the sensor port is lossless only for frames of at
   most 112 octets on both classes and a link that reacts within 600 ns, far faster than the
   standard's 60 quanta allow (integration guide); against a standard partner no setting
@@ -552,6 +562,43 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   `vg_psfp.v` has about 680 lines of logic, past the 600 of the coding standard. The stream
   gates and the per-filter counter pipe have no bound checker of their own beyond
   `vg_psfp_gates_sva`, and the shapers' reservation (`res_ok`) none.
+- Resets (integration guide, "Resets"): every reset, `MAC_CTRL.SOFT_RST` included, must stay
+  asserted for at least four cycles of the slowest clock (24.8 ns at 10G), and every clock
+  must run while another domain's reset is asserted (the earlier cells also asserted without
+  the destination clock). That the two sides of a crossing cell enter reset in a safe order
+  follows from the cells' latencies; no test aims at it. The interface checker's hold rule
+  (`a_stim_hold`) is off while the datapath reset is asserted on `clk_host`, so there only the
+  host model keeps the hold. `tx_reset_traffic` reaches a beat held through the reset only as
+  a frame's first beat in a forced copy of the test outside the repository; a held TLAST beat
+  is reached by no run. `tx_reset_async` shows the old race only through the edge checker
+  (`dv/sva/vg_clk_edge_sva.sv`); without it the test passed on the earlier tree, as
+  zero-delay simulation hides the race. The edge checker's completion-valid, quiesce, wake,
+  interrupt and read-data properties were never seen to fire. The exact one-step slot after a
+  datapath reset relies on both sides of the PCS TX FIFO leaving reset from the same datapath
+  reset; the PCS TX PMA side reads its first block after a reset only in slot 0 (up to 32 PMA
+  cycles, 79 ns at 25G and 199 ns at 10G, of idle blocks at start-up). `ptp_onestep_reset_*`
+  do not run `rst_core_n` alone (it also resets the registers and the clock, as power-on does).
+- Selector (by reasoning, not mended): `oper_bank` is on the datapath reset, so with bank 1
+  operational at a soft reset the administrative list becomes the previous operational list.
+  When both contexts decide in the same cycle, or one decides in the other's grant cycle,
+  neither guard band counts the other's new frame (older than this tree). A hold entry that
+  starts at the close counts as a cut only with `GCL_HOLD_ADV` at least the minimum fragment
+  time plus the margin (about 283 ns at 25G, 324 ns at 10G with the reset margin); otherwise
+  the frame counts whole and waits. The hold-cut values lag a write of `GCL_GB_MARGIN` or
+  `GCL_HOLD_ADV` by one edge, and only the list's releases are taken as the end of a hold (a
+  schedule stop or a software hold change is not). The grant proof ties the return pulses
+  low, so the no-grant-in-a-return-cycle rule is checked by simulation only
+  (`fc_grant_ret_25g`, whose race is hit on 2 of 3 seeds of the earlier tree). The gated-gap
+  sweep times a frame from its last host beat; the TX queue's delay from there to the
+  selector is not measured. With the hold before the close, `gcl_preempt_gb_25g` cuts one
+  frame at the hold (12 at 10G); hold and release advances other than 0 are not run.
+- Reset values: `reset_values` and `sensor_reset_values` read every register with a reset
+  value in the register map after power-on from random initial state (4 seeds), but not the
+  line-event counters a silent line may count, `IRQ_CAUSE` [3:0], the statistics counters or
+  table read-backs from RAM (RAMs have no reset); the test bench's register model still marks
+  `GCL_RD_*` as having no known reset value.
+- BASE-R FEC lock: `ev_lock_loss` follows the PCS-facing lock; that the internal lock cannot
+  fall before the output reaches the locked candidate is argued on the FEC page, not tested.
 - Random stimulus depends on the build: a seed reproduces a run only with the same sources.
 - Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative setup slack
   in either configuration; after layout the slack will be smaller. With the top-level SDC's
@@ -598,8 +645,9 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   rxcls, tsu, tsel, psfp, stats and pcs_rx are past the 30,000 cells of one run here. rxra,
   pwr and the pcs_rx without FEC were signed off with the minimum input delays at the ideal clock edge (stricter for hold
   than the current SDC). The gate-level checks (reset from X, `sensor_loopback_10g` on the
-  netlist) passed on an earlier tree and were not repeated; neither configuration was
-  synthesized on this tree (`make synth` figures are of commit a9067b5).
+  netlist) passed on an earlier tree and were not repeated; the gateway was synthesized on
+  this tree's RTL (`make synth`, results table), the sensor port on the RTL before this tree's
+  mends (a1ee19e).
 
 ## Repository
 
