@@ -95,8 +95,9 @@ class vg_pwr_model;
 
   // Gates that can stop with PWR_CG_EN = m (power page, wake terms): a gate whose wake terms
   // include the enable of a gate held open stays open too. TXQ_CORE: TXQ_HOST and TSEL;
-  // TSEL: TXMM; TXFR: TXMM; RXCLS_CORE: RXMAC; STATS: TXQ_CORE, TXMM, TXFR, RXMAC,
-  // RXCLS_CORE. RXCLS_CORE and RXCLS_HOST follow each other's idle flag, never the other's
+  // TXMM: TXQ_HOST (early TX wake); TSEL: TXMM; TXFR: TXMM; RXCLS_CORE: RXMAC; STATS:
+  // TXQ_CORE, TXMM, TXFR, RXMAC, RXCLS_CORE. RXCLS_CORE and RXCLS_HOST follow each other's
+  // idle flag, never the other's
   // enable or PWR_CG_EN bit, so a gate of the two that is held open does not hold the other.
   // RXMAC is no wake of TXMM (received frames open TXMM only through the merge-event input,
   // for a verify or respond event).
@@ -104,6 +105,7 @@ class vg_pwr_model;
     bit [8:0] c = m;
     for (int it = 0; it < NG; it++) begin
       if (!c[G_TXQ_HOST] || !c[G_TSEL]) c[G_TXQ_CORE] = 1'b0;
+      if (!c[G_TXQ_HOST]) c[G_TXMM] = 1'b0;
       if (!c[G_TXMM]) c[G_TSEL] = 1'b0;
       if (!c[G_TXMM]) c[G_TXFR] = 1'b0;
       if (!c[G_RXMAC]) c[G_RXCLS_CORE] = 1'b0;
