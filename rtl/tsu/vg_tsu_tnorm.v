@@ -2,10 +2,10 @@
 //
 // Function: stage A adds the delay d and, per step bit, a step delay (ns with 16 fraction
 // bits, signed, each of magnitude below 2^23 ns) to {ns, fns} and forms seconds - 1, seconds
-// and seconds + 1 in parallel: a2r for the registered bit alone, a2s for the late bit alone,
-// a2rs for both; stage B adds a3 when its step bit is set and forms the sum, the sum minus
-// 10^9 and the sum plus 10^9 in parallel and selects by their signs (one carry into or borrow
-// from the seconds). The step bits that are known only in the cycle of a stage (a2_sel,
+// and seconds + 1 in parallel: a2_one for either step bit alone, a2_two for both; stage B
+// adds a3 when its step bit is set and forms the sum, the sum minus 10^9 and the sum plus
+// 10^9 in parallel and selects by their signs (one carry into or borrow from the seconds).
+// The step bits that are known only in the cycle of a stage (a2_sel,
 // a3_sel: the TX column enable) drive only the last 2:1 select before the stage register:
 // both sums are formed and the bit picks one. a2_reg, with v_in, is a step bit known one
 // cycle earlier.
@@ -23,16 +23,15 @@ module vg_tsu_tnorm #(
   input  wire [  47:0] sec_in,
   input  wire [  29:0] ns_in,
   input  wire [  15:0] fns_in,
-  input  wire [  39:0] d_in,      // signed delay, with v_in
-  input  wire [  39:0] a2r_in,    // signed step delays of stage A, with v_in: a2_reg alone,
-  input  wire [  39:0] a2s_in,    // a2_sel alone,
-  input  wire [  39:0] a2rs_in,   // both
-  input  wire [  39:0] a3_in,     // signed step delay of stage B, one cycle after v_in
-  input  wire [  47:0] a3_ms_in,  // a3_in - 10^9 ns and a3_in + 10^9 ns (sign-extended), formed
-  input  wire [  47:0] a3_ps_in,  // by the caller as constants (no add on this path)
-  input  wire          a2_reg,    // add a in stage A (registered bit, with v_in)
-  input  wire          a2_sel,    // add a in stage A (late bit, with v_in)
-  input  wire          a3_sel,    // add a in stage B (late bit, one cycle after v_in)
+  input  wire [  39:0] d_in,       // signed delay, with v_in
+  input  wire [  39:0] a2_one_in,  // signed step delays of stage A, with v_in: one step bit,
+  input  wire [  39:0] a2_two_in,  // both
+  input  wire [  39:0] a3_in,      // signed step delay of stage B, one cycle after v_in
+  input  wire [  47:0] a3_ms_in,   // a3_in - 10^9 ns and a3_in + 10^9 ns (sign-extended), formed
+  input  wire [  47:0] a3_ps_in,   // by the caller as constants (no add on this path)
+  input  wire          a2_reg,     // add a in stage A (registered bit, with v_in)
+  input  wire          a2_sel,     // add a in stage A (late bit, with v_in)
+  input  wire          a3_sel,     // add a in stage B (late bit, one cycle after v_in)
   // normalized result
   output wire          v_out,
   output wire [TW-1:0] tag_out,
@@ -49,13 +48,12 @@ module vg_tsu_tnorm #(
     end
   endgenerate
 
-  wire [  47:0] a2r_w = {{8{a2r_in[39]}}, a2r_in};
-  wire [  47:0] a2s_w = {{8{a2s_in[39]}}, a2s_in};
-  wire [  47:0] a2rs_w = {{8{a2rs_in[39]}}, a2rs_in};
+  wire [  47:0] a2_one_w = {{8{a2_one_in[39]}}, a2_one_in};
+  wire [  47:0] a2_two_w = {{8{a2_two_in[39]}}, a2_two_in};
   wire [  47:0] a3_w = {{8{a3_in[39]}}, a3_in};
 
   // ---------------------------------------------------------------------------------------
-  // Stage A: {ns, fns} + d + a2_reg a2r, and with the late bit; seconds and its neighbours.
+  // Stage A: {ns, fns} + d + a2_reg a2_one, and with the late bit; seconds and its neighbours.
   // ---------------------------------------------------------------------------------------
   reg           va_q;
   reg  [TW-1:0] taga_q;
@@ -65,8 +63,8 @@ module vg_tsu_tnorm #(
   reg  [  47:0] seca_p1_q;
 
   wire [  47:0] nf_w = {2'b00, ns_in, fns_in};
-  wire [  47:0] ra_base = nf_w + {{8{d_in[39]}}, d_in} + (a2_reg ? a2r_w : 48'd0);
-  wire [  47:0] ra_step = nf_w + {{8{d_in[39]}}, d_in} + (a2_reg ? a2rs_w : a2s_w);
+  wire [  47:0] ra_base = nf_w + {{8{d_in[39]}}, d_in} + (a2_reg ? a2_one_w : 48'd0);
+  wire [  47:0] ra_step = nf_w + {{8{d_in[39]}}, d_in} + (a2_reg ? a2_two_w : a2_one_w);
   // The late selects are AND-OR, so that synthesis does not share the two adders into one
   // behind a multiplexer on an operand (which would put the late bit before the add).
   wire [  47:0] a2_m = {48{a2_sel}};
