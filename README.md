@@ -237,7 +237,7 @@ port's from a `make synth CFG=sensor` run of the RTL of a1ee19e with the flow's 
 | Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer, selector grant decision, credit-based shapers, TX free-list page accounting) | 20 SymbiYosys tasks (19 unbounded proofs, the 8-page free list bounded to 22 cycles): 20 passed in the `.ci/run` of bab4781 (formal wall time 441 s; 464 s in that of d46b859); the grant proof ties the merge's return pulses low (the no-grant-in-a-return-cycle term is not proved) | all | `make formal` |
 | Mutation campaign: 30 one-line RTL faults (15 control, 15 data lines drawn by `dv/scripts/draw_mutants.sh 20261219 200` on commit ed9f045), each on a copy of the tree, run on the sensor port or a unit bench | 29 killed, 1 waived (M19, the TX timestamp time-out that no stimulus reaches), 0 equivalent, 0 survived; in the `.ci/run` of bab4781 all 30 rows and both unmutated base runs met their table result (32 passed), 674 s wall with `VG_JOBS=8` | every mutant killed, proved equivalent or waived (at most two) | `make mutants` |
 | Test runs (`.ci/run` of bab4781) | 371 passed, 0 failed; 2 runs of the known-issue tests below failed as marked (printed as KNOWN). The run before it (d46b859): 370 passed, 3 failed (`pwr_gate_random_25g` seed 2, whose power model did not yet carry this tree's early TX wake, and the two FEC known issues, whose failure lines had moved with the RTL; mended in 0915ba9) | all pass | `make test` |
-| `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of bab4781, the tree of this README less its last commit, 8 cores, empty HOME) | 33 min 30 s (233 CPU-minutes; formal 441 s beside the tests, mutants 674 s); closing line `485 passed, 0 failed` (lint 7, elab 2, formal 20, make test 371 passed with 2 runs KNOWN, coverage 53 checks with 3 KNOWN holes, mutants 32 of 32). The run before it (d46b859, the gateway synthesis beside it for 8 minutes): 36 min 11 s, `484 passed, 3 failed` | 30 minutes (aim) | `.ci/run` |
+| `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of bab4781, 8 cores, empty HOME; after it only this README's figures and 0792357, which merges two equal port inputs of the time normalizer, whose PTP tests were run again and pass with the same figures) | 33 min 30 s (233 CPU-minutes; formal 441 s beside the tests, mutants 674 s); closing line `485 passed, 0 failed` (lint 7, elab 2, formal 20, make test 371 passed with 2 runs KNOWN, coverage 53 checks with 3 KNOWN holes, mutants 32 of 32). The run before it (d46b859, the gateway synthesis beside it for 8 minutes): 36 min 11 s, `484 passed, 3 failed` | 30 minutes (aim) | `.ci/run` |
 | RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties (`.ci/run` of bab4781) | 96.25 % (1772 / 1841); 97.37 % (3880 / 3985); 22 of 22; 13 of 16, the other three known holes (KNOWN); units under 90 % (printed, not checked): common lines 83.6 % | 90 %; 90 %; all; all | `make coverage` |
 | Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway, the RTL of this tree (commit fc59d1b): 667,183 cells, 103,629 flops, core +608.2 ps (tsu `u_rxts.xs1_q` to `d2_q`; the selector's worst +654.2 ps), host +2359.0 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0; units psfp 128,278, rxcls 139,697, tsel 95,072, txq 76,672, stats 62,837, pcs_rx 47,060, tsu 44,391 cells; sensor port (commit a9067b5, before the stream-filtering unit) 291,384 cells, 49,364 flops, core +407.7 ps, host +2402.6 ps, TX PMA +1648.3 ps, RX PMA +1321.5 ps; sensor port with the stream-filtering unit (RTL of a1ee19e, the first run of `make synth CFG=sensor` that reads the nested file lists): 382,006 cells, 62,879 flops, core +544.3 ps (tsu `u_rxts.xs1_q` to `d2_q`), host +2396.0 ps, TX PMA +1648.3 ps, RX PMA +1696.4 ps, psfp 61,929 cells (`syn/README.rst`) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
 
