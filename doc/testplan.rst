@@ -3399,8 +3399,9 @@ run ends with ``TEST FAILED`` (a build error or a time-out is not a kill).
        0 and counters not zero after the first soft reset
    * - ``cbs_noovh``
      - ``vg_tsel_cbs``: no overhead charge at an mPacket's end (64 bits per data word only)
-     - killed by ``cbs_25g`` only in its 64- and 128-octet phases, which fail on the product
-       as well (known issue); not detected by the 1518, 9216, mix and gate phases (the 24
+     - killed by ``cbs_25g`` only in its 64- and 128-octet phases, which failed on the product
+       as well then (a known issue before the shapers' reservation of 93688db; no later run recorded);
+       not detected by the 1518, 9216, mix and gate phases (the 24
        octets are 1.6 % of a 1518-octet frame, under their bounds) nor by ``cbs_credit_25g``
        (its burst count and recovery time do not change): the line-bit charge is not shown
        to be checked by a phase that passes

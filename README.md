@@ -188,15 +188,19 @@ zlib. `.ci/run` installs the Debian and PyPI packages; the EDA tools come with t
 Gateway configuration at 25G unless a row says otherwise. Each figure is printed by the test
 as a `METRIC` line (`doc/testplan.rst` lists them all). Most test figures below were checked
 against the logs of one run of `.ci/run` on a clean clone of commit 2dc065c, on an 8-core
-machine; rows that name another commit, "this branch" or "earlier tree" were not re-measured
-there. The `.ci/run` of commit 275415f (this tree less the last commit's two known-issue
-marks, the proof file-list fix and README) ran every test again and passed them except the
+machine; the RTL has changed since, and rows that name another commit, "this branch" or
+"earlier tree" were not re-measured there. The `.ci/run` of commit 275415f (the RTL of a1ee19e
+below) ran every test again and passed them except the
 two known issues below; its logs give figures close to those of the table but not the same
 in every row (for example quiesce accept 199 / 217 of 293 and 522 of 581, `tx_linerate_util`
 0.99997 / 1.00000, express start max 38.80), and only the rows that name it were taken from
-it. The gateway's synthesis figures are from a `make synth` run of this tree's RTL, the sensor
-port's from a `make synth CFG=sensor` run of the RTL of a1ee19e with the flow's file-list fix
-(d2f0ac9), before this tree's selector, statistics, reset-crossing and time-stamp changes.
+it. The gateway's synthesis figures are from a `make synth` run of the RTL of commit fc59d1b,
+before the time normalizer's port merge of 0792357; the sensor port's from a `make synth
+CFG=sensor` run of the RTL of a1ee19e with the flow's file-list fix (d2f0ac9), before the RTL
+commits after it (the selector's guard-band, grant and list mends, the statistics' third pipe
+and init bits, the reset crossings, the cut-through wake path, the merge's verification
+restart, the stream gates' and readable registers' resets, the FEC lock, the PTP clock's step
+candidates, the one-step estimate and the time normalizer's port merge).
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -239,7 +243,7 @@ port's from a `make synth CFG=sensor` run of the RTL of a1ee19e with the flow's 
 | Test runs (`.ci/run` of bab4781) | 371 passed, 0 failed; 2 runs of the known-issue tests below failed as marked (printed as KNOWN). The run before it (d46b859): 370 passed, 3 failed (`pwr_gate_random_25g` seed 2, whose power model did not yet carry this tree's early TX wake, and the two FEC known issues, whose failure lines had moved with the RTL; mended in 0915ba9) | all pass | `make test` |
 | `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of bab4781, 8 cores, empty HOME; after it only this README's figures and 0792357, which merges two equal port inputs of the time normalizer, whose PTP tests were run again and pass with the same figures) | 33 min 30 s (233 CPU-minutes; formal 441 s beside the tests, mutants 674 s); closing line `485 passed, 0 failed` (lint 7, elab 2, formal 20, make test 371 passed with 2 runs KNOWN, coverage 53 checks with 3 KNOWN holes, mutants 32 of 32). The run before it (d46b859, the gateway synthesis beside it for 8 minutes): 36 min 11 s, `484 passed, 3 failed` | 30 minutes (aim) | `.ci/run` |
 | RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties (`.ci/run` of bab4781) | 96.25 % (1772 / 1841); 97.37 % (3880 / 3985); 22 of 22; 13 of 16, the other three known holes (KNOWN); units under 90 % (printed, not checked): common lines 83.6 % | 90 %; 90 %; all; all | `make coverage` |
-| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway, the RTL of this tree (commit fc59d1b): 667,183 cells, 103,629 flops, core +608.2 ps (tsu `u_rxts.xs1_q` to `d2_q`; the selector's worst +654.2 ps), host +2359.0 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0; units psfp 128,278, rxcls 139,697, tsel 95,072, txq 76,672, stats 62,837, pcs_rx 47,060, tsu 44,391 cells; sensor port (commit a9067b5, before the stream-filtering unit) 291,384 cells, 49,364 flops, core +407.7 ps, host +2402.6 ps, TX PMA +1648.3 ps, RX PMA +1321.5 ps; sensor port with the stream-filtering unit (RTL of a1ee19e, the first run of `make synth CFG=sensor` that reads the nested file lists): 382,006 cells, 62,879 flops, core +544.3 ps (tsu `u_rxts.xs1_q` to `d2_q`), host +2396.0 ps, TX PMA +1648.3 ps, RX PMA +1696.4 ps, psfp 61,929 cells (`syn/README.rst`) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
+| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway, the RTL of commit fc59d1b (before the time normalizer's port merge of 0792357): 667,183 cells, 103,629 flops, core +608.2 ps (tsu `u_rxts.xs1_q` to `d2_q`; the selector's worst +654.2 ps), host +2359.0 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0; units psfp 128,278, rxcls 139,697, tsel 95,072, txq 76,672, stats 62,837, pcs_rx 47,060, tsu 44,391 cells; sensor port (commit a9067b5, before the stream-filtering unit) 291,384 cells, 49,364 flops, core +407.7 ps, host +2402.6 ps, TX PMA +1648.3 ps, RX PMA +1321.5 ps; sensor port with the stream-filtering unit (RTL of a1ee19e, before the RTL commits after it; the first run of `make synth CFG=sensor` that reads the nested file lists): 382,006 cells, 62,879 flops, core +544.3 ps (tsu `u_rxts.xs1_q` to `d2_q`), host +2396.0 ps, TX PMA +1648.3 ps, RX PMA +1696.4 ps, psfp 61,929 cells (`syn/README.rst`) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
 
 BASE-R FEC figures (the same `.ci/run` of 2dc065c; every FEC run passed):
 
@@ -269,25 +273,25 @@ failure as KNOWN and does not count it as failed; every other failure of the tes
 
 - `fec_reset_25g` seed 2 (seed 1 passes): after `MAC_CTRL.SOFT_RST` under traffic and FEC
   bursts the host receives a frame with a bad FCS that matches no frame sent (176 octets on
-  the earlier tree, 192 on this one), where a 64-octet frame was expected (and is missing):
-  data corruption in the RX path, a release blocker. It passed two trees ago; it fails since the stream-filtering unit
-  (six registers ahead of the classifier, its start and end discards), the shaper reservation
+  the RTL of 275415f, 192 on that of d46b859), where a 64-octet frame was expected (and is
+  missing): data corruption in the RX path, a release blocker. It passed two trees ago; it
+  fails since the stream-filtering unit (six registers ahead of the classifier, its start and end discards), the shaper reservation
   and the shared coverage benches were merged (the failure reproduces on a rebuild; seeds 1
-  and 3 to 8 of this tree pass, and so do seeds 3 to 6 of the earlier tree; the shared benches
-  with the RTL from before this tree's RTL merges pass seeds 1 and 2 of both FEC tests, so an
-  RTL merge of this tree changed the outcome, but as every RTL change moves the random
-  traffic against the reset, that does not isolate the cause). Cause not found.
+  and 3 to 8 pass on the RTL of 275415f, and so do seeds 3 to 6 of the tree before its RTL
+  merges; the shared benches with the RTL from before those merges pass seeds 1 and 2 of both
+  FEC tests, so one of those RTL merges changed the outcome, but as every RTL change moves the
+  random traffic against the reset, that does not isolate the cause). Cause not found.
 - `fec_uncorr_25g` seed 2 (seed 1 passes): good frames of the model's decoded line are
-  missing at the host beyond the bad ones in an error-indication phase (earlier tree: 11
-  missing for 10 bad and 10 for 9 in the two phases; this tree: 11 for 9 in the
+  missing at the host beyond the bad ones in an error-indication phase (RTL of 275415f: 11
+  missing for 10 bad and 10 for 9 in the two phases; of d46b859: 11 for 9 in the
   indication-off phase). Same history as `fec_reset_25g`; cause not found, possibly the same.
   The marks of both tests match their failure lines with the counts and lengths left open
-  (they moved with this tree's RTL), and nothing else.
+  (they moved with the RTL), and nothing else.
 
 The shaper tests `cbs_25g`, `cbs_10g`, `sensor_cbs_10g` and `cbs_preempt_25g`, the known
-issues before this tree, pass on their seed (1). Their short-frame excess (64-octet frames up to
-91 % above idleSlope at 25G, 99 % at 10G, 48 % on the sensor port) was the design: the
-selector granted every queued short frame of a class on one non-negative credit before the
+issues of earlier trees, pass on their seed (1) in the `.ci/run` of bab4781. Their short-frame
+excess (64-octet frames up to 91 % above idleSlope at 25G, 99 % at 10G, 48 % on the sensor
+port) was the design: the selector granted every queued short frame of a class on one non-negative credit before the
 merge had sent and charged the first; the shapers now keep a reservation of the frames
 granted and not yet charged (selector page, "Credit-based shapers"). Their 9216-octet
 shortfall (22 to 63 % less) was the test's host driver: it counted a class's outstanding
@@ -345,13 +349,14 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   `loopback_linerate` without FEC; the difference was not analysed), not at 10G. The FEC RTL
   is in no coverage run and has no formal proof; the sensor port grew by about 40,000 cells
   with it (mostly the 128-window burst search).
-- Tests of this tree's statistics reset, one-step, shaper, software-hold, short-entry and TX
+- Tests of the statistics reset, one-step, shaper, software-hold, short-entry and TX
   space changes (test plan, "Deliberate test bugs of the top-level tests"): the selector's
   part of the software hold (`TXMM_CTRL.HOLD` in the guard band and the direct mask) is not
   observable at the line by `preempt_sw_hold_25g`, whose planted removal survived (the merge
   holds what the selector grants); the shapers' overhead charge is caught only by the
-  short-frame phases of `cbs_25g`, which fail on this tree anyway (a planted removal of the
-  overhead charge left every passing shaper check passing). `preempt_sw_hold_*` allow 40 core
+  short-frame phases of `cbs_25g`, which failed then, before the shapers' reservation of
+  93688db (a planted removal of the overhead charge, with no later run recorded, left every
+  passing shaper check passing). `preempt_sw_hold_*` allow 40 core
   cycles (25G, the express latency target) and 100 (10G, the test's figure) from the `HOLD`
   write to the last preemptable start. `stats_reset_*` reach no RX event inside the init
   sweep after the soft reset (the PCS relocks first). `fc_tx_space_25g` presents one frame
@@ -538,7 +543,7 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   (three rows have one); the control/data class of a drawn line is decided by its assigned
   name, so two list-executor lines acting as control count as data; the waived M19 leaves the
   TX timestamp time-out path without a test (no tsu unit bench).
-- Per-stream filtering and policing (new in this tree; its 14 tests pass in the `.ci/run` of
+- Per-stream filtering and policing (new in this release; its 14 tests pass in the `.ci/run` of
   275415f, on seed 1, five also on seed 2): the gate is queried at the frame's start,
   before its length is known, so an oversize frame at a closed gate sets the gate's
   closed-due-to-invalid-RX state, where IEEE 802.1Q drops it at the maximum SDU step first
@@ -604,7 +609,8 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   fall before the output reaches the locked candidate is argued on the FEC page, not tested.
 - Random stimulus depends on the build: a seed reproduces a run only with the same sources.
 - Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative setup slack
-  in either configuration; after layout the slack will be smaller. With the top-level SDC's
+  in either configuration (the gateway on the RTL of fc59d1b, the sensor port on that of
+  a1ee19e; results table); after layout the slack will be smaller. With the top-level SDC's
   minimum delays of 0 (`-min`, since the integrator's hold figures are not known) the hold
   check at the top-level ports, by OpenSTA on the synthesized sensor-port netlist with ideal
   clocks and outside a make target, is negative before placement: -16.9 ps (BC) and -28.2 ps
@@ -616,20 +622,24 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
 - Layout (`make pnr BLOCKS=<unit> PNR_GLS=0`, sensor-port parameters, unit by unit; table in
   `syn/README.rst` for rxra): of the thirteen units (counted from the RTL by
   `syn/rtl_units.py`; `make pnr` fails on a unit of the top level without a block), three
-  have been laid out (rxra and pwr signed off, txmm not), none on this tree; pcs_rx with the BASE-R FEC decoder that ships
-  (46,194 cells, past one run here) is not. Four of the decoder's five stages, sub-unit blocks
-  of `make pnr`, were laid out on this tree's RTL (commit 6ce3933, 0 DRC, 0 unrouted, WC / BC
-  setup and hold in ps): `fec_dec_lock` 270 cells +698.9 / +21.9, +924.1 / +8.9;
-  `fec_dec_syn` 1,298 cells +625.3 / +32.4, +893.1 / +12.3; `fec_dec_align` 2,237 cells
-  +290.0 / +35.7, +744.4 / +13.1; `fec_dec_trap` 5,830 cells +688.7 / +23.5, +918.6 / +9.6.
-  `fec_dec_out` (27,969 cells) and the rest of pcs_rx (not a block: the stock flow does not
-  lay out a netlist with the decoder left out) are not laid out, nor pcs_tx with its FEC
-  encoder (17,358 cells).
+  have been laid out (rxra and pwr signed off, txmm not), none on the RTL of this tree; pcs_rx
+  with the BASE-R FEC decoder that ships (46,194 cells on the RTL of f7741da, past one run
+  here) is not. Four of the decoder's five stages, sub-unit blocks of `make pnr`, were laid
+  out and signed off (0 DRC, 0 unrouted, no negative slack or TNS, WC / BC setup and hold in
+  ps): `fec_dec_lock` on the present RTL (commit 21e6c84, `make pnr BLOCKS=fec_dec_lock
+  PNR_GLS=0 NUM_CORES=2`, 2026-12-20) 258 cells +733.4 / +25.6, +938.1 / +10.6 (its report
+  carries the platform's `STA-1111` library warnings, `syn/README.rst`); on commit
+  6ce3933, whose files of these three stages have not changed since, `fec_dec_syn` 1,298
+  cells +625.3 / +32.4, +893.1 / +12.3; `fec_dec_align` 2,237 cells +290.0 / +35.7, +744.4 /
+  +13.1; `fec_dec_trap` 5,830 cells +688.7 / +23.5, +918.6 / +9.6.
+  `fec_dec_out` (27,969 cells on the RTL of f7741da) and the rest of pcs_rx (not a block: the
+  stock flow does not lay out a netlist with the decoder left out) are not laid out, nor pcs_tx
+  with its FEC encoder (17,358 cells on the RTL of a1ee19e).
   rxra (earlier tree): every net routed, 0 DRC violations, worst setup +35.7 ps (WC), hold
-  +25.2 ps (BC). pwr (commit 82a7bd4, before the stream-filtering window and interrupt causes
-  reached it): 3,838 cells synthesized (12,952 placed with fill and taps), 0 DRC, 0 of 5,528
-  nets unrouted, setup +531.0 / +868.2 ps and hold +51.8 / +18.5 ps at WC / BC; its first
-  layout (commit c5a9782) failed setup by -389.7 ps on the one combinational port-to-port
+  +25.2 ps (BC). pwr (commit 82a7bd4, before the stream-filtering window and interrupt causes,
+  the reset crossings and the cut-through wake path reached it): 3,838 cells synthesized
+  (12,952 placed with fill and taps), 0 DRC, 0 of 5,528 nets unrouted, setup +531.0 / +868.2
+  ps and hold +51.8 / +18.5 ps at WC / BC; its first layout (commit c5a9782) failed setup by -389.7 ps on the one combinational port-to-port
   path, block lock to the merge's link level, now registered (`pwr_link_ok`). pcs_rx without
   FEC (`HAS_FEC` 0, commit c5a9782): 7,777 cells synthesized, 0 DRC, 0 of 9,064
   unrouted, setup +326.0 / +769.5 ps, hold +55.9 / +16.1 ps. txmm: not signed off after two
@@ -648,9 +658,10 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   rxcls, tsu, tsel, psfp, stats and pcs_rx are past the 30,000 cells of one run here. rxra,
   pwr and the pcs_rx without FEC were signed off with the minimum input delays at the ideal clock edge (stricter for hold
   than the current SDC). The gate-level checks (reset from X, `sensor_loopback_10g` on the
-  netlist) passed on an earlier tree and were not repeated; the gateway was synthesized on
-  this tree's RTL (`make synth`, results table), the sensor port on the RTL before this tree's
-  mends (a1ee19e).
+  netlist) passed on an earlier tree (a working tree on commit a6f2371) and were not
+  repeated; the gateway was synthesized on the RTL of fc59d1b, before the time normalizer's
+  port merge of 0792357, the sensor port on that of a1ee19e, before the RTL commits after it
+  (`make synth`, results table).
 
 ## Repository
 
