@@ -287,7 +287,8 @@ about 45 quanta at either speed, well before the 1000 quanta lapse), ``TXFR_FC_C
 Checked at 25G by ``make test-fc_tx_xoff_25g`` (a partner that honours the PFC frames as late
 as the example allows, host TX frames of 1138 to 1518 octets ahead of the PFC frames) and
 ``make test-fc_loopback_pfc_25g`` (the block as its own partner); the 10G column is not run
-by a test. Measured (one run per seed on this tree): ``fc_xoff_burst_fill_pages`` 118 and 113
+by a test. Measured (one run per seed on commit 2378d13, before the later RTL commits):
+``fc_xoff_burst_fill_pages`` 118 and 113
 pages (seeds 1, 2; 64-octet frames back to back with the host RX stalled, against the 184 of
 XOFF plus headroom) and ``fc_xoff_tail_drops`` 0 (``make test-fc_tx_xoff_25g``);
 ``fc_loopback_tail_drops`` 0 (``make test-fc_loopback_pfc_25g``).
@@ -326,7 +327,8 @@ class's frames up to 368 octets (``MAX_FRAME_LEN`` 368, T_tx 392, H = ceil(1858 
 25, class 1 ``RXC_LIMIT`` 3, ``RXC_XOFF[0]`` 2, ``RXC_XON[0]`` 1) with the lossless class
 kept to 112 octets by the user (the design has one frame limit for every class). Checked by
 ``make test-fc_sensor_tx_xoff_10g`` and ``make test-fc_sensor_loopback_pfc_10g``. Measured (one
-run per seed on this tree): ``fc_xoff_burst_fill_pages`` 19 pages in both seeds (against the 26
+run per seed on commit 2378d13, before the later RTL commits): ``fc_xoff_burst_fill_pages`` 19
+pages in both seeds (against the 26
 of XOFF plus headroom), ``fc_xoff_tail_drops`` 0 (``make test-fc_sensor_tx_xoff_10g``); the
 block's worst reaction as its own partner 3972 bit times, 397 ns, within the 600 ns of the
 rule, and ``fc_loopback_tail_drops`` 0 (``make test-fc_sensor_loopback_pfc_10g``, seed 1).

@@ -3002,7 +3002,7 @@ mPacket in progress (``vg_txmm``: its last word not yet handed to the framer).
 
    * - property
      - corner case (requirements, "Corner cases")
-     - hit by (runs of this tree, see "Coverage results")
+     - hit by (the runs of "Coverage results")
    * - ``c_exp_rest_short_afs0`` .. ``_afs3``
      - an express frame ready while a cuttable preemptable mPacket is on the line with fewer
        than 64 octets of its frame left, at ``ADD_FRAG_SIZE`` 0, 1, 2 and 3
@@ -3053,7 +3053,8 @@ mPacket in progress (``vg_txmm``: its last word not yet handed to the framer).
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage COV_REUSE=1`` on the runs of one ``make test`` of this tree (``VG_JOBS=4`` on the
+``make coverage COV_REUSE=1`` on the runs of one ``make test`` on the RTL of commit 49b8121,
+before the stream-filtering unit and the later RTL commits (``VG_JOBS=4`` on the
 shared 8-core machine at a load of 25 to 30: 282 passed, 0 failed, 4 runs of known-issue tests
 failed, 6341 s wall; ``cbs_25g`` seed 1 reached the 900 s wall-clock limit there; its gateway
 bench was built from the sources of commit 49b8121, the other benches during the run). That
@@ -3476,7 +3477,8 @@ in the gateway; unit benches where the unit has one (the stats bench with ``NUM_
 sensor port's count). M28 (``vg_ram_sp`` bank decode) exists only in memories of more than one
 256x256 macro, which only the gateway's buffers use; ``common_ram_sp`` covers those mappings.
 
-Results of the runs on this tree (each row run by ``make mutants`` on its own, in lanes of one
+Results of the runs recorded in commit a5a6851 (each row run by ``make mutants`` on its own,
+in lanes of one
 or two mutants at a time on a machine shared with other builds at a load of 17 to 25 on 8
 cores; seed 1 each): 29 KILLED, 1 WAIVED (M19), 0 EQUIVALENT, 0 SURVIVED; 21 of the 29 kills
 by a scoreboard or check (``TEST FAILED``), 5 by a failed assertion, 3 by the cycle watchdog

@@ -338,8 +338,11 @@ ability/control 1.170, 1.171      not confirmed (recalled): bits provided in the
 Synthesis
 ---------
 
-``make synth CFG=sensor`` on commit bd16322 (slow corner, before placement, ideal clocks): the
-sensor port has 274,059 cells and 47,164 flops (the README gives 234,941 and 40,657 for commit
+``make synth CFG=sensor`` on commit bd16322, before the decoder's alignment slip change
+(5772559), its lock change (33e2427) and the later PCS and time-stamp commits (later runs and
+the decoder stages' layouts: "Synthesis and layout", "Results"; slow corner, before placement,
+ideal clocks): the
+sensor port has 274,059 cells and 47,164 flops ("Results" gives 234,941 and 40,657 for commit
 ad12af5, before the FEC). Worst setup slack of the paths ending in each FEC module, from
 an OpenSTA query on that netlist (the report's ``worst_per_unit`` section names the PCS units,
 which hold the FEC): ``vg_fec_enc`` +1790.3 ps (``clk_tx_pma``), ``vg_fec_dec_align``

@@ -517,7 +517,8 @@ Added RX latency
 
 Six core cycles (``VG_RXC_PSFP_STAGES``): a word on ``rxm_*`` reaches its write context ten
 cycles later instead of four; nothing else on the RX path changed (the DEI mark is an OR on the
-splitter's line, no register). Measured by a bench of ``vg_rxcls_cls`` alone, this tree against
+splitter's line, no register). Measured by a bench of ``vg_rxcls_cls`` alone, commit 8924314
+(the same ``vg_rxcls_cls`` and ``vg_rxcls_impl.vh`` as now) against
 the tree before the unit, one 64-octet frame, ``eof`` on ``rxm_*`` to the context input: 4 and
 10 cycles (Icarus, not a make target). No make target measures the RX latency end to end.
 
@@ -528,7 +529,9 @@ Timing and area
 ``vg_psfp_gates``; slow corner, before placement): psfp 29,722 cells, 3,982 flip-flops, 3,998
 um^2, no RAM macro; its worst path +1139.9 ps at 390.625 MHz (the 64-bit meter time counter);
 whole design worst ``clk_core`` slack +535.4 ps (tsu), no negative slack. The gateway
-configuration and the tree with the full stream gates were not synthesized here.
+configuration was not synthesized on that RTL, and the later psfp commits (the full stream gates,
+the meters' elapsed-time test, the gates' datapath reset) are not in the run; the later runs of
+both configurations are in "Synthesis and layout", "Results".
 
 Status
 ------
@@ -743,8 +746,10 @@ per gate.
 Stream gates, synthesis
 -----------------------
 
-``vg_psfp_gates`` is not yet instantiated by the unit top on this tree, so ``make synth`` does
-not contain it. Its figures come from the OpenROAD flow's synthesis step run on the module alone
+``vg_psfp_gates`` is instantiated by the unit top, so ``make synth`` contains it (those runs:
+"Synthesis and layout", "Results"). The figures below, of the module's RTL at commit 63299ea,
+before the gates' datapath reset of 0b66804, come from the OpenROAD flow's synthesis step run on
+the module alone
 (Yosys with the slang front end, ``-noabc`` and the flow's ABC mapping, as ``make synth``) and
 OpenSTA at the slow corner (WC) with a 2,560 ps clock on ``clk`` and ``clk_aon``, 30 % of the
 period as input and output delay and recovery checks off; the scripts were written for this

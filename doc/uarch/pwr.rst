@@ -292,7 +292,10 @@ module                        domain     function
                                          accept, deny, wake and the ingress stop out
 ============================  =========  =====================================================
 
-Measured on this tree: every gated clock off at most 30 core cycles after the block went idle
+Measured on commits 0c1ed12 and ad12af5, before the later power RTL commits (the link-failure
+level and its register, the FEC and stream-filtering interrupt causes, the stream-filtering
+window, the reset crossings, the cut-through wake path):
+every gated clock off at most 30 core cycles after the block went idle
 with the reset hold, against the 64-cycle target, on both configurations (METRIC
 ``cg_off_cycles_max``: ``make test-pwr_gate_idle_25g``, 30 on seed 1 and 29 on seed 2; ``make
 test-sensor_pwr_gate_idle_10g``, 29 on seed 1); with one short received frame and nothing else

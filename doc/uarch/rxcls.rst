@@ -601,8 +601,9 @@ path that stays is the page take, +324.2 ps (delay-line valid, line complete, cl
 compare of the express then the preemptable context, free-list pop, class fill update); the
 sensor-port synthesis of an older tree gives +397.6 ps for rxcls, again into the counters. So
 no rxcls path of those netlists that remains is below +150 ps. The logic added since (idle
-flags, egress stop, run masks) is registered and shallow, and this tree was not synthesized:
-its figures are not measured. The other long paths named before (the 256-to-1 ``next_page``
+flags, egress stop, run masks) is registered and shallow; the later runs of both configurations
+(the gateway's of commit fc59d1b on the present rxcls RTL) are in "Synthesis and layout",
+"Results". The other long paths named before (the 256-to-1 ``next_page``
 multiplexers, now the read multiplexers of the two table copies ahead of their read registers, the RAM wrappers' flop arrays, the 48-bit unicast compares in s0) were above
 +324 ps there. The CRC is split over two stages, the hash lookup has its own stage, and the
 RAM inputs and output are registered.

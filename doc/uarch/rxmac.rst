@@ -447,8 +447,9 @@ is the P5 save of the preemptable CRC context (P4 registers, the CRC tree over t
 before the tail, the select by their count, ``crc_pre_q``) at +453.0 ps (gateway) and +483.1 ps
 (sensor port) at 390.625 MHz; the FCS select of P5 (``p5_crc_q``) follows at +521 ps. The
 window's counters, which left, had no path below +200 ps. No rxmac path is below +150 ps, so
-none was pipelined further. The decoder and timer split and the idle flag of this tree were not
-synthesized: their figures are not measured.
+none was pipelined further. The decoder and timer split and the idle flag came after that tree;
+the later runs of both configurations, on the present rxmac RTL, are in "Synthesis and layout",
+"Results".
 
 Deviations from the interface page
 ----------------------------------

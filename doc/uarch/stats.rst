@@ -171,19 +171,21 @@ clears every counter and every snapshot word, and software does not clear them.
   stage the RAM word reaches the adder through one AND-OR level whose selects (init bit,
   forwarding compares) are registers. The timing figures of this bullet were measured on
   earlier RTL of the unit, before pipe C and before the init sweep was removed, except the
-  gateway figures here. ``make synth`` stops at its elaboration on this tree (the flow's file
-  list reads one level of ``-f`` lists and misses ``rtl/psfp/psfp_gates.f``); the flow of
-  ``make synth`` run on the RTL of commit 8fe245f in a copy with that list flattened (gateway,
+  gateway figures here: the flow of ``make synth`` run on the RTL of commit 8fe245f (the
+  present statistics RTL; later whole-design runs: "Synthesis and layout", "Results") in a copy
+  with ``rtl/psfp/psfp.f`` flattened, as that commit's flow read one level of ``-f`` lists (gateway,
   2026-12-20 14:43 to 15:36 UTC, slow corner before placement; the run ends with the script's
   unit-table count, 14 rows against 13 expected, after writing the timing report): ``clk_core``
   has +469.8 ps over the whole design (a tsel path), so every path of the statistics unit has
   at least that, and none of the statistics unit's endpoints is among the report's 20,000 worst;
   the unit has 62,837 cells, 11,756 flops, 12 ``fakeregfile_128x64`` (98,304 macro bits),
   6,792 bits of flop arrays and 12,199.0 um2. ``CFG=sensor`` was not run. On that earlier
-  RTL the worst path that ends in the statistics unit in ``make synth CFG=sensor`` (slow corner
+  RTL (commit 77fa9b8) the worst path that ends in the statistics unit in ``make synth
+  CFG=sensor`` (slow corner
   before placement) had +663.4 ps: the add stage of RX pipe A, from the W-stage index through
-  the forwarding compare to the sum. The gateway configuration was not synthesized then.
-  Pipe C adds no stage (by reading the RTL, not timed): its flop banks are read at the I stage
+  the forwarding compare to the sum. The gateway configuration was not synthesized on it.
+  Pipe C adds no stage (by reading the RTL; timed only in the gateway run above): its flop
+  banks are read at the I stage
   like a macro, and the software routing in ``vg_stats_dir`` decodes registered request fields
   before the issue select. With the PSF pipe (``make synth CFG=sensor`` on the RTL of commit
   e81ff25, before ``vg_stats_pipe`` gathered the same
@@ -191,7 +193,7 @@ clears every counter and every snapshot word, and software does not clear them.
   has 32,830 cells (ten ``fakeregfile_128x64``: the eight of the four pipes and the live and
   snapshot RAMs of PSF0), 6,072 flops, 7,418.6 um2, and the worst path that ends in it has
   +1,501.2 ps (PSF0's mask FIFO read pointer into the epoch bits of its pipe); ``clk_core`` has
-  +529.9 ps over the whole design. The gateway (two PSF pipes) was not synthesized. The cost
+  +529.9 ps over the whole design. The gateway (two PSF pipes) was not synthesized on it. The cost
   of the PSF part on the sensor port, from the flow's synthesis step of the unit alone
   (``syn/config_unit.mk`` with ``VG_BLOCK=stats``, the block configuration of ``make pnr``,
   synthesis only, not a make target of its own): 27,981 cells and 6,193.4 um2 on commit ed9f045

@@ -1000,14 +1000,16 @@ grant or charge to reservation           reservation register (the grant registe
 credit, reservation to eligibility       ``res_ok`` register (credit sign: none)
 =======================================  ======================================================
 
-Timing of this tree (``make synth CFG=sensor`` on the commit that brought the pair reads, the
+Timing before the later selector commits (guard band, shared list modules, shaper reservation,
+grants and resets): ``make synth CFG=sensor`` on commit a2fcb6d (with the pair reads, the
 three-segment executor and the line-octet shapers; slow corner before placement, OpenSTA): the
 worst core-clock path of the whole design ends in the selector, +405.7 ps, from the cycle
 timer's ``sw_q`` (the select of ``e_use``) through the executor's end compares and the queue
 shift into ``q_end`` of place 3 (46 cells); the selector-to-txq path (``tsel_pre_class`` into the
 read context) has +944.3 ps. No selector path is below +150 ps on the sensor port. The gateway
-was not synthesized on this tree (its queue and executor are the same; its gate states are 8
-bits instead of 2, and its banks are the ``fakeram7_128x64`` columns).
+was not synthesized on that RTL (its queue and executor are the same; its gate states are 8
+bits instead of 2, and its banks are the ``fakeram7_128x64`` columns). The later runs of both
+configurations are in "Synthesis and layout", "Results".
 
 Timing of the shaper reservation. ``make synth CFG=sensor`` on commit 93688db (the
 reservation compared as ``credit >= 8 x res``, before the net-charge factor; run 21:21 to
@@ -1018,7 +1020,9 @@ factor and its 18 x 17-bit multiply (commit 4d2fff4) were not in that run: a Yos
 ``vg_tsel_cbs`` alone (8 classes, 4 shapers; ORFS speed script of ABC, ASAP7 RVT slow-corner
 Liberty, ideal clock, no wires, inputs at the clock edge; outside the repository, not part of
 the tests) and OpenSTA at 2560 ps gave a worst register-to-register slack of +817.0 ps, ending
-in a ``res_ok`` register (the multiply and the compare). The gateway was not synthesized.
+in a ``res_ok`` register (the multiply and the compare). The gateway was not synthesized on
+either RTL, and the later selector commits (shared list modules, grant, guard-band and reset
+mends) are in neither run; the later runs are in "Synthesis and layout", "Results".
 
 Earlier timing at 390.625 MHz (``make synth``, slow corner before placement; run on trees before
 the changes of this page, not repeated on it): the base-time resolution failed, ``t_q`` into

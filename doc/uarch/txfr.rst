@@ -420,9 +420,10 @@ Timing: the select is ``word_rf_q AND idle flag``, both registers, into a 2:1 se
 constant: one AND-OR (or OR-AND) cell per bit, no register, in front of the encoder's first
 stage, which classifies the lanes of ``txfr_xgd``/``txfr_xgc`` in the same cycle (PCS transmit
 page). The word's idle flag is compared in S3 on the aligned word and carried through the hold
-register and the output select, so no compare lies after the output register. Timed only in
-the sensor-port configuration (``make synth CFG=sensor``, slow corner before placement): the
-path ends in the PCS transmit unit, whose worst endpoint has +869.3 ps (section "Timing").
+register and the output select, so no compare lies after the output register. Timed in the
+sensor-port configuration on the RTL of commit 77fa9b8, before the PCS transmit unit's BASE-R
+FEC and later PCS commits (``make synth CFG=sensor``, slow corner before placement): the
+path ends in the PCS transmit unit, whose worst endpoint had +869.3 ps (section "Timing").
 
 Timestamps
 ----------
@@ -701,7 +702,8 @@ The S1 CRC path (the start-value select of the MAC context, then the eight candi
 ``cand_q`` and the running context ``ctx_q``) was the framer's tight path in synthesis: the
 candidates were written as the bit-serial CRC definition, which the flow (no logic
 restructuring) mapped to a chain of 30 to 33 cells, nearly all XOR2, from ``s0_sop_q``
-(``syn/README.rst``, results). ``vg_txfr_crc_step`` now computes the same linear map as a
+(``make synth`` of the gateway on commit a6f2371). ``vg_txfr_crc_step`` now computes the same
+linear map as a
 constant 32 x 96 matrix at elaboration (columns from the serial definition) and forms each
 output bit as one XOR reduction of the masked ``crc_in`` and data bits, a balanced tree of at
 most 7 XOR2 levels after the 2:1 start-value selects and the one-step XOR. No register, slot
@@ -724,13 +726,15 @@ serial form of a separate CRC-difference module, which is gone: the one-step sta
 correction term itself as balanced XOR trees (section "One-step"). The CRC
 start-value path of S1 had at least +150 ps in both.
 
-Slack of the present tree, sensor-port configuration only (``make synth CFG=sensor``, slow
+Slack on the RTL of commit 77fa9b8, before the framer's gap count after an /E/ end (806072b),
+sensor-port configuration only (``make synth CFG=sensor``, slow
 corner before placement, ideal clocks; section ``worst_per_unit`` of its timing report
 ``build/syn/sensor/sta_wc.rpt``): the worst path that ends in the framer has +457.9 ps, 43
 cells from ``vlan_q`` of ``vg_txfr_ptp`` to ``a1_q`` of ``vg_txfr_ptp_add`` (the tag select of
 the correctionField octets and the three-operand 48-bit add of the precompute slot), so every
 framer path, the final slot of the one-step update and the S1 CRC included, has at least that.
-The gateway configuration was not synthesized on this tree.
+The gateway configuration was not synthesized on that RTL; the later runs of both
+configurations, on the present framer RTL, are in "Synthesis and layout", "Results".
 
 Clock gating
 ------------

@@ -626,7 +626,9 @@ Timing
 ------
 
 Timed by ``make synth CFG=sensor`` (flow synthesis and OpenSTA at the slow corner before
-placement, commit ``3cbc70b``; the gateway was not synthesized with these changes): the worst
+placement, commit ``3cbc70b``, before the merge's one verification restart per link return
+(0d0c4e6) and the later TX queue commits; the gateway was not synthesized on that RTL; the later
+runs of both configurations are in "Synthesis and layout", "Results"): the worst
 ``clk_core`` path ending in the merge has +1291.3 ps of slack (the express read context's
 prefetch FIFO pointer into ``txmm_pre_done``), the worst ending in the TX queue manager +915.6
 ps (``tsel_pre_class`` into a read context's line index, the selector-class path of the

@@ -944,7 +944,10 @@ Timing and checks
 ``make synth CFG=sensor`` (slow corner before placement, commit ``3cbc70b``, with the returns
 of frames not started): worst ``clk_core`` path ending in this unit +915.6 ps
 (``tsel_pre_class`` into the express context's line index); the gateway was not synthesized
-with these changes. Longest logic paths by construction: the writer's line octet count (a
+on that RTL, and the later TX queue commits (the writer and top splits, the host TX space
+status, the short cut-through frame, the cut-through wake path) are not in the run; the later
+runs of both configurations are in "Synthesis and layout", "Results".
+Longest logic paths by construction: the writer's line octet count (a
 14-bit add of the beat's octets, then the 14-bit compare with ``TXQ_CT_THRESH``); the writer's
 pop decision (FIFO head fields, the compare against the remaining length budget, page
 admission) feeding the host FIFO read enable; the context's first request in the take cycle
@@ -960,11 +963,13 @@ to tsel (``txq_q_nonempty``, ``txq_q_head_len``, ``txq_X_busy``) are registers, 
 space compare is one 17-bit add and two 17-bit compares per class, from registers into a
 register. Verilator ``-Wall`` and slang lint, and Yosys elaboration with ``check -assert``,
 were run on both shipped configurations (``make lint``, ``make elab``); the unit alone
-(``vg_txq``) was linted the same way (Verilator ``-Wall`` and slang) with all four
+(``vg_txq``, RTL of commit 225e692, before the later TX queue commits) was linted the same way
+(Verilator ``-Wall`` and slang) with all four
 combinations of ``HOST_DW`` and ``TX_BUF_BYTES`` (with 8, 4, 2 and 3 classes), and slang stops
 on other values; the Yosys elaboration of the two combinations that are not shipped was not
-run on this tree. File lengths: ``vg_txq.v`` 540 lines (ports, declarations and instance
-connections), ``vg_txq_wr.v`` 578, every other file of the unit less; each module header has
+run. File lengths: ``vg_txq.v`` 595 lines (ports, declarations and instance
+connections), ``vg_txq_rdctx.v`` 652, ``vg_txq_wr.v`` 578, every other file of the unit less;
+each module header has
 at most 20 lines. The unit is
 exercised through the top level by the TX-path and loopback tests (``dv/tests/txpath``,
 ``dv/tests/top``), ``BPL`` 4 by ``dw64_loopback_10g``; no registered test runs ``BPL`` 1, no
