@@ -359,7 +359,11 @@ fires at each switch of the operational schedule, ``GCL_CFG_ERR`` (15) with each
 posted and done within 7 core cycles, and the read buffer is refreshed within 7 core cycles of
 the write that addressed it (the register bus spaces accesses further apart); after a schedule
 switch the buffer shows the entry as it was read, until ``GCL_ACC_ADDR`` is written again. The
-datapath soft reset stops the schedule and clears the RC counters and the operational values.
+datapath soft reset stops the schedule and clears the RC counters, the operational values
+(``GCL_OPER_*``), ``GCL_CCT_*`` and ``GCL_STATUS``; it keeps the configuration registers, both
+list banks and which of them is administrative: BANK 0 reads the administrative list as
+software wrote it, and the next config change starts that list; BANK 1 reads the list that was
+operational before the reset (selector page, "Reset").
 
 txmm window (0x6000)
 --------------------

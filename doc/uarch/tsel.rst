@@ -36,7 +36,8 @@ clk_core                            in   1      gated core clock (gate TSEL): se
 clk_core_aon                        in   1      free-running core clock: the gate control list
                                                 (``vg_tsel_gcl``)
 dp_rst_core_n                       in   1      datapath reset: grants, schedule execution, shapers
-rst_core_n                          in   1      register reset: the register window
+rst_core_n                          in   1      register reset: the register window and the
+                                                roles of the two list banks
 **power, from and to pwr**
 pwr_run_tsel                        in   1      ``clk_core`` has an edge at the end of this cycle
 pwr_q_stop_tx                       in   1      quiesce drain: no new grant
@@ -163,9 +164,12 @@ and no read-modify-write is needed. On the gateway each half is 128 x 128 bits, 
 so, ``doc/uarch/common.rst``): eight macros of 16.72 x 21.6 um for the two banks, about the area
 of the two ``fakeram_256x128`` of a 128-bit bank word (16.72 x 84 um each); on the sensor port each
 half is 4 x 128 bits, flops. One bank is the administrative list, the other the operational
-list; ``oper_bank_q`` says which. At a schedule switch the banks swap roles, so after a switch
-the administrative bank holds the list that was operational before it; software rewrites the
-administrative list before the next ConfigChange. Entry layout: [7:0] gate states, [9:8]
+list; ``oper_bank`` (``vg_tsel_gcl_cfg``) says which. At a schedule switch the banks swap roles,
+so after a switch the administrative bank holds the list that was operational before it;
+software rewrites the administrative list before the next ConfigChange. ``oper_bank`` is on
+the register reset, like the banks' contents and the administrative registers, which a soft
+reset keeps: the list that software wrote to the administrative bank stays administrative
+through a soft reset (section "Reset"). Entry layout: [7:0] gate states, [9:8]
 operation, [45:16] interval (ns), [77:48] end offset (ns), [109:80] start offset (ns; end
 offset and start offset are written by the end-offset pass, below), other bits zero.
 
@@ -225,7 +229,7 @@ States ``CFG_IDLE``, ``CFG_PASS`` (end-offset pass and resolution), ``CFG_PENDIN
 * ``CCT_VALID`` is set when both are done; the cycle timer then places the switch.
 * At the switch (the cycle boundary at ConfigChangeTime, below) the operational copies take the
   administrative values (list length, effective length, base time, cycle time, cycle time
-  extension), ``oper_bank_q`` toggles, ConfigPending and ``CCT_VALID`` clear, ``OPER_VALID``
+  extension), ``oper_bank`` toggles, ConfigPending and ``CCT_VALID`` clear, ``OPER_VALID``
   is set and ``tsel_irq_ev[0]`` pulses.
 * ``GATE_ENABLE`` written 0 stops the schedule (gate states = ``ADMIN_GATES``, hold request off)
   and cancels a pending change.
@@ -1055,11 +1059,27 @@ were not done here.
 Reset
 -----
 
-``dp_rst_core_n`` resets the grant state, the context FIFOs, the shapers' credit, the schedule
-execution state, the list event counters and the list-config state (a soft reset stops the schedule: ConfigPending,
-``OPER_VALID`` and ``RUNNING`` clear; software programs a new change). ``rst_core_n`` resets the
-register window (configuration registers keep their value over a soft reset). The RAM banks have
-no reset: entries are defined once written.
+``dp_rst_core_n``, the datapath reset (asserted by every external reset and by the soft reset
+``MAC_CTRL.SOFT_RST``), resets the grant state, the context FIFOs, the shapers' credit, the
+schedule execution state, the list event counters and the list-config state: a soft reset
+stops the schedule (ConfigPending, ``CCT_VALID``, ``OPER_VALID`` and ``RUNNING`` clear, the
+gate states are ``ADMIN_GATES``), clears the operational values (``GCL_OPER_*``) and the
+ConfigChangeTime, and software programs a new change. ``rst_core_n``, the register reset,
+resets the register window (configuration registers keep their value over a soft reset) and
+the roles of the two list banks (``oper_bank`` in ``vg_tsel_gcl_cfg``, on the free-running core
+clock, through the same synchronized register reset as the window; no other reset crossing).
+The RAM banks have no reset: entries are defined once written. A soft reset therefore changes
+neither the role nor the entries (gate states, operation, interval) of either bank: BANK 0 of
+``GCL_ACC_ADDR`` reads the same administrative list before and after it, ``GCL_ADMIN_*`` keep
+their values, and the next ConfigChange starts that list; the operational bank keeps the
+entries of the list that ran before the reset (BANK 1 reads them), which does not run again
+without a change (``OPER_VALID`` is 0, so setting ``GATE_ENABLE`` does not restart it). A
+soft reset during an end-offset pass leaves some end and start offsets of the administrative
+entries rewritten (``GCL_RD_END``); the pass of the next ConfigChange writes those of its list
+again. A switch that comes in the core cycles between the write of ``SOFT_RST`` and the
+datapath reset taking effect (2 to 3 cycles, integration guide, "Resets") has swapped the
+roles before the reset clears the operational values: software that sets ``SOFT_RST`` while
+``CONFIG_PENDING`` is set rewrites the administrative list before the next ConfigChange.
 
 Register window (0x5000)
 ------------------------

@@ -23,7 +23,8 @@ module vg_tsel #(
   parameter integer HAS_25G     = 1
 ) (
   // Clocks and resets: clk_core gated (selection, shapers, guard band, context FIFOs,
-  // registers), clk_core_aon free-running (gate control list)
+  // registers), clk_core_aon free-running (gate control list); rst_core_n resets the registers
+  // and the bank roles of the list, dp_rst_core_n everything else
   input  wire                      clk_core,
   input  wire                      clk_core_aon,
   input  wire                      dp_rst_core_n,
@@ -261,6 +262,7 @@ module vg_tsel #(
   ) u_gcl (
     .clk           (clk_core_aon),
     .rst_n         (dp_rst_core_n),
+    .reg_rst_n     (rst_core_n),
     .run           (pwr_run_tsel),
     .pwr_q_stop_tx (pwr_q_stop_tx),
     .txq_q_nonempty(txq_q_nonempty),

@@ -19,9 +19,10 @@ module vg_tsel_gcl #(
   parameter integer NUM_CLASSES = 8,
   parameter integer GCL_ENTRIES = 256
 ) (
-  // Free-running core clock and datapath reset
+  // Free-running core clock, datapath reset and register reset (the bank roles of the list)
   input  wire                           clk,
   input  wire                           rst_n,
+  input  wire                           reg_rst_n,
   // Power control (pwr): run level of the gated part, transmit stop of the quiesce
   input  wire                           run,
   input  wire                           pwr_q_stop_tx,
@@ -182,6 +183,7 @@ module vg_tsel_gcl #(
   ) u_cfg (
     .clk             (clk),
     .rst_n           (rst_n),
+    .reg_rst_n       (reg_rst_n),
     .gate_en         (gate_en),
     .cfg_change      (cfg_change_r),
     .time_step       (time_step_q),

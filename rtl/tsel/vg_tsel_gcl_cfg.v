@@ -9,7 +9,9 @@
 // time step while pending resolves ConfigChangeTime again. The pass also summarizes per class
 // where the list closes the gate (open in every entry, end of the last and start of the first
 // closed entry; no Set-And-Hold-MAC entry, start of the last and of the first one) for the guard
-// band; the summary is swapped in with the other copies.
+// band; the summary is swapped in with the other copies. Resets: the bank roles (oper_bank) on
+// the register reset, as the banks and the administrative registers are kept over a soft
+// reset; everything else on the datapath reset.
 // Latency: pass four cycles per entry plus port waits; resolution up to 117 cycles.
 // Events: ev_err (ConfigChangeError: base in the past while running), ev_done (switch), one
 // cycle each. Handshakes: pass_req held until pass_gnt.
@@ -17,9 +19,10 @@ module vg_tsel_gcl_cfg #(
   parameter integer NUM_CLASSES = 8,
   parameter integer GCL_ENTRIES = 256
 ) (
-  // Clock and datapath reset
+  // Clock, datapath reset and register reset (bank roles)
   input  wire                           clk,
   input  wire                           rst_n,
+  input  wire                           reg_rst_n,
   // Control
   input  wire                           gate_en,
   input  wire                           cfg_change,
@@ -284,9 +287,20 @@ module vg_tsel_gcl_cfg #(
   // ---------------------------------------------------------------------------------------
   // Operational copies and bank roles
   // ---------------------------------------------------------------------------------------
+  // Bank roles on the register reset: the banks and the administrative registers keep their
+  // values over a soft reset, so the list that software wrote stays administrative. The toggle
+  // needs pending, a flop of the datapath reset, which asserts just after a clk edge or
+  // together with this reset (rst_core_n), so the enable never falls inside a cycle.
+  always @(posedge clk or negedge reg_rst_n) begin
+    if (!reg_rst_n) begin
+      oper_bank <= 1'b0;
+    end else if (sw_cfg && pending) begin
+      oper_bank <= !oper_bank;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      oper_bank     <= 1'b0;
       oper_valid    <= 1'b0;
       oper_len      <= 9'd0;
       oper_lenx     <= 9'd0;
@@ -297,7 +311,6 @@ module vg_tsel_gcl_cfg #(
       oper_open_all <= {NC{1'b0}};
       oper_no_hold  <= 1'b0;
     end else if (sw_cfg && pending) begin
-      oper_bank     <= !oper_bank;
       oper_valid    <= 1'b1;
       oper_len      <= pend_len;
       oper_lenx     <= pend_lenx;

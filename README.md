@@ -581,11 +581,15 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   reset; the PCS TX PMA side reads its first block after a reset only in slot 0 (up to 32 PMA
   cycles, 79 ns at 25G and 199 ns at 10G, of idle blocks at start-up). `ptp_onestep_reset_*`
   do not run `rst_core_n` alone (it also resets the registers and the clock, as power-on does).
-- Selector (by reasoning, not mended): `oper_bank` is on the datapath reset, so with bank 1
-  operational at a soft reset the administrative list becomes the previous operational list.
-  When both contexts decide in the same cycle, or one decides in the other's grant cycle,
-  neither guard band counts the other's new frame (older than this tree). A hold entry that
-  starts at the close counts as a cut only with `GCL_HOLD_ADV` at least the minimum fragment
+- Selector: the roles of the two list banks are on the register reset and kept over a soft
+  reset (selector page, "Reset"); no test in the repository checks that yet. A soft reset
+  whose datapath reset meets the switch of a pending change leaves the roles swapped, and
+  loses its `GCL_CFG_DONE` cause when the switch falls on the edge at which the reset asserts
+  (by reasoning, not run), so software rewrites the administrative list after a soft reset
+  made with `CONFIG_PENDING` set. By reasoning, not mended: when both contexts decide in the
+  same cycle, or one decides in the other's grant cycle, neither guard band counts the other's
+  new frame (older than this tree). A hold entry that starts at the close counts as a cut
+  only with `GCL_HOLD_ADV` at least the minimum fragment
   time plus the margin (about 283 ns at 25G, 324 ns at 10G with the reset margin); otherwise
   the frame counts whole and waits. The hold-cut values lag a write of `GCL_GB_MARGIN` or
   `GCL_HOLD_ADV` by one edge, and only the list's releases are taken as the end of a hold (a
