@@ -1698,6 +1698,21 @@ measured, so the offsets at the selector are later by that delay. In the preempt
 guard-band test the hold cuts one frame per run at 25G and 12 at 10G (seed 1); the
 release advance and hold advance other than 0 are not exercised there.
 
+The roles of the two list banks over a soft reset (selector page, "Reset") have no test in the
+repository. A probe in the top-level bench, outside the repository and not part of the tests
+(one switch, a new administrative list B written with ``GCL_ADMIN_LIST_LEN`` and
+``GCL_ADMIN_CYCLE``, ``MAC_CTRL.SOFT_RST`` for 300 ns, the entries read back with BANK 0 and
+BANK 1, then a config change to B and B read back as operational; the same after two
+switches, then after one again; register reads only, no traffic and no schedule checker), run
+with ``VG_COVERAGE=0`` on seeds 1 and 2 of both configurations: on commit ``21e6c84``, after
+each soft reset made with bank 1 operational, BANK 0 read the bank of the last operational
+list (its entries, and beyond its length what that bank held before), BANK 1 read B, and the
+change started the old list (gateway and sensor port, both seeds; the reset made with bank 0
+operational read back correctly); on commit ``61c0565`` every read-back matched. ``gcl_sched_25g``, ``sensor_gcl_sched_10g``, ``reset_values``, ``sensor_reset_values``,
+``apb_regs``, ``sensor_apb_regs`` and ``tx_reset_traffic`` pass on commit ``61c0565`` (all
+their seeds, ``VG_COVERAGE=0``), as do ``make lint``, ``make elab`` and the ``vg_tsel_grant``
+proof (``dv/formal``); ``make test``, coverage and mutants were not run on it.
+
 Power
 -----
 
