@@ -258,7 +258,11 @@ Cycle timer (``vg_tsel_gcl_cyc``)
 
 Registers: ``s_cur_q`` (start of the current cycle), ``s_nxt_q`` (next cycle start) with
 ``nxt_valid_q`` and ``nxt_cfg_q`` (the next cycle start is the switch to the new list),
-``s_nxt2_q`` (the cycle start after that) with ``nxt2_valid_q``.
+``s_nxt2_q`` (the cycle start after that) with ``nxt2_valid_q`` and ``nxt2_cfg_q``, and
+``s_cn_q``, the start after ConfigChangeTime: ConfigChangeTime plus the administrative cycle
+time, one normalizing add registered every cycle while ``CCT_VALID`` (its inputs hold while the
+change is pending). The new list's first cycle is never cut (no other change can be pending
+in it), so this is always the start that follows the switch.
 
 Next start rule (the standard's SetCycleStartTime, evaluated at a cycle start ``S`` of a list
 with cycle time ``OCT`` and extension ``OCTE``): ``next = CCT`` when a change is pending
@@ -272,12 +276,24 @@ that the stream gates use as well, ``doc/uarch/psfp.rst``, "Shared list modules"
 and their registers are the same as before the move), so cycles must be at least
 ``VG_TSEL_MIN_CYCLE_NS`` (128 ns) long (the register refuses shorter ones).
 
-Jobs: after every cycle boundary ``s_nxt2_q`` is computed from the new ``s_nxt_q``. When
-``CCT_VALID`` rises while the schedule runs, ``s_nxt_q`` is recomputed from ``s_cur_q`` and
-then ``s_nxt2_q``; if a boundary is crossed during that job the job is repeated from the new
-``s_cur_q``. A ConfigChangeTime that becomes known in the last cycles before a boundary is
-thus applied from the next cycle on. When the recomputed ``s_nxt_q`` or ``nxt_cfg_q`` differs
-from the old one, list execute discards the entries it has prefetched for the next cycle.
+Jobs: after every cycle boundary ``s_nxt2_q`` is computed from the new ``s_nxt_q`` (with the
+boundary in cycle ``t``: the job starts in ``t + 1``, ends in ``t + 4`` and its result is valid
+from ``t + 6``, 15.4 ns after the boundary's cycle), except at the boundary that moves the
+switch into ``s_nxt_q`` (``nxt2_cfg_q``): there ``s_nxt2_q`` takes ``s_cn_q`` in the same edge,
+valid at once, and no job runs. A cycle that
+the change cuts short (ConfigChangeTime 1 ns or more after its start, any length below a
+job's) therefore has its end, the switch, in ``s_nxt_q`` and the start after the switch in
+``s_nxt2_q`` from its first cycle: two boundaries in consecutive core cycles are taken in
+order. No job starts in a boundary cycle (its base is the register that the boundary moves;
+the request waits a cycle). When ``CCT_VALID`` rises while the schedule runs, ``s_nxt_q`` is
+recomputed from ``s_cur_q`` and then ``s_nxt2_q``; ``s_nxt2_q`` counts as stale from the rise
+until that second job ends. If a boundary is crossed during the first job the job is repeated
+from the new ``s_cur_q``; a boundary that finds ``s_nxt2_q`` not valid or stale leaves
+``s_nxt_q`` not valid and recomputes it from the new ``s_cur_q`` (then ``s_nxt2_q``), so every
+boundary is followed by a valid next start within a job. A ConfigChangeTime that becomes known
+in the last cycles before a boundary is thus applied from the next cycle on. When the
+recomputed ``s_nxt_q`` or ``nxt_cfg_q`` differs from the old one, list execute discards the
+entries it has prefetched for the next cycle.
 
 Starts: when ``CCT_VALID`` rises while the schedule is not running, ``s_nxt_q`` =
 ConfigChangeTime with ``nxt_cfg_q``; gate states are ``ADMIN_GATES`` until then. When
@@ -290,10 +306,19 @@ base time and the old list stops (gate states ``ADMIN_GATES``) until the new one
 
 Compare stage: from ``time_q`` and the start registers, registered every cycle:
 ``e_cur_q = time_q - s_cur_q``, ``e_nxt_q = time_q - s_nxt_q``, ``to_nxt_q = s_nxt_q - time_q``,
-``to_nxt2_q = s_nxt2_q - time_q`` (saturated differences). In the cycle after a boundary the
-values against the old registers are stale, so that cycle uses ``e_nxt_q`` as the elapsed time
-and ``to_nxt2_q`` as the time to the next start (``sw_q``). The boundary is
-``nxt_valid_q && to_nxt == 0`` (the time has reached the next start).
+``to_nxt2_q = s_nxt2_q - time_q``, ``e_nxt2_q = time_q - s_nxt2_q`` (saturated differences).
+In the cycle after a boundary the values against the old registers are stale, so that cycle
+uses ``e_nxt_q`` as the elapsed time, ``to_nxt2_q`` as the time to the next start and
+``e_nxt2_q`` as the elapsed time in the cycle after it (``e_new``, used by a second boundary in
+that cycle; the select is ``sw_q``). The boundary is ``nxt_valid_q && to_nxt == 0`` (the time
+has reached the next start).
+
+Next cycle's length. When ``s_nxt2_q`` is the switch (``nxt2_cfg_q``), the length of the next
+cycle, ``s_nxt2_q - s_nxt_q``, is registered as ``to_nxt2_q - to_nxt_q`` (two registered
+differences of the same time sample; ``to_nxt_q`` is above zero outside a boundary and
+``to_nxt2_q`` is checked not saturated): ``nlen_q``, with ``nlen_ok_q`` when neither start
+register changed in the two cycles before (the compare stage is one edge behind) and both are
+valid. List execute cuts the next cycle with it (section "Truncated cycles").
 
 List execute (``vg_tsel_gcl_exec``)
 -----------------------------------
@@ -303,7 +328,15 @@ within its cycle, ``last`` (the entry ``L' - 1``), the entry index and a cycle t
 toggling per cycle). The prefetch runs at most one cycle ahead of execution: it fetches the
 entries of the current cycle and then those of the next one from the bank that will be
 operational then (the administrative bank when ``nxt_cfg_q``), and waits when it has reached the
-end of the next cycle's list.
+end of the next cycle's list. The exception is a next cycle that the switch ends
+(``nlen_ok_q``): once the last of its segments to execute has arrived, or all its entries are
+issued and none is in flight, the prefetch goes on with the cycle after it, the new list's
+first cycle, from the administrative bank (``g_a2_q``). Its reads and segments carry the
+current cycle's tag and a flag (``a2``) that tells them from the current cycle's; no read of
+the current cycle is in flight then, so they share its epoch. At the boundary into the cut
+cycle the flags clear: the cycle after the next becomes the next one, and the prefetch goes on
+fetching it. The guard band sees such a segment as one of the next cycle, and its look-ahead
+ends before it, at the next cycle's last segment (below).
 
 Prefetch pipeline: issue (word address to both halves of the bank), RAM, output register, queue
 write. A read fetches the entry pair ``2k``, ``2k + 1`` (only ``2k`` when it is the list's last
@@ -321,13 +354,20 @@ the new cycle; it stops for a cycle only at a flush and at a boundary it had not
 Arrival: the two entries of a read are written to the queue in one cycle, in entry order,
 behind the kept places (each entry only if it is kept: not cut, below).
 
-Truncated cycles. A config change can end the current cycle before its list does. While the
-schedule runs, a segment of the current cycle whose start offset is at or after the current
-cycle's length (``e + to_nxt``, registered) never executes: it is dropped on arrival or from the
-queue. The segment that arrives with its end at or after that length is the last to execute; at
-the arrival of a read that holds it or a dropped segment, the prefetch stops fetching that
-cycle, increments the cycle's epoch (its reads in flight are all beyond the cut) and moves on to
-the next one, so the next cycle's first pair is queued before the boundary.
+Truncated cycles. A config change can end a cycle before its list does. The cut is applied to
+the next cycle before it starts, from its length ``nlen_q``: a segment of the next cycle whose
+start offset is at or after ``nlen_q`` never executes and is dropped on arrival or from the
+queue (the compares of the queued places are formed from the registered places and shifted
+with them), and the segment that reaches ``nlen_q`` (end offset at or after it) is marked
+``last``: it holds until the switch, and the guard band's look-ahead ends at it. At the arrival
+of a read that holds it or a dropped segment, the prefetch stops fetching that cycle,
+increments its epoch (its reads in flight are all beyond the cut) and moves on to the new
+list's first cycle (above), so when the cut cycle starts the queue holds only its kept
+segments and the new list's first pair, which is queued before the switch for any cut length.
+The same holds for the current cycle when the change becomes known while it runs: a segment of
+the current cycle whose start offset is at or after its length (``e + to_nxt``, registered)
+is dropped on arrival or from the queue, and at the arrival of a read that holds the segment
+that ends at or after that length, or a dropped one, the prefetch moves on to the next cycle.
 
 Current entry. ``cur`` holds the segment in effect. Each cycle, with ``e`` the elapsed time in
 the current cycle, ``q0``, ``q1`` and ``q2`` the first three queue places, and a segment "over"
@@ -336,7 +376,8 @@ when it is not ``last`` and ``e`` has reached its end offset:
 * boundary: the current cycle ends (also truncating it); ``cur`` takes the first queued
   segment of the next cycle's tag (skipping segments of the old cycle that the truncation left,
   and the old cycle's last segment when it was shorter than a step of the time), the tag flips,
-  and the old tag's epoch increments. When that segment is at place 0 or 1 and is already over
+  and the old tag's epoch increments (not while the prefetch fetches the cycle after the next,
+  whose reads carry that tag). When that segment is at place 0 or 1 and is already over
   against the elapsed time in the new cycle (``e_new``, below 3 ns at the boundary), it is
   passed over, and so is the one after it, as below. If the first segment is not queued yet
   (the prefetch is late), the previous gate states hold and the segment is taken when it
@@ -788,7 +829,10 @@ every refill: the read's entries are queued three edges after the issue (a place
 pop is seen by the issue from the next cycle). At a cycle boundary the prefetch is already
 fetching the new cycle (the move to it comes when the last entry of the current cycle is
 issued, or at the arrival of the last entry of a truncated cycle), so the new cycle's first
-pair is queued before it is due.
+pair is queued before it is due. At a switch the cut cycle's segments beyond the cut are gone
+from the queue before the cut cycle starts, and the new list's first pair is fetched behind
+its kept ones during the cycle before it (section "Truncated cycles"), so the new list's first
+pair is queued before the switch whatever the cut cycle's length.
 
 Entries shorter than one core cycle are passed over (section "List execute"): up to three
 segments can leave the queue in one cycle, which covers every entry of at least 1 ns, and the
@@ -946,7 +990,8 @@ The bound checkers (``dv/sva``) are written from this list.
 * Entry queue (``vg_tsel_gcl_exec``): ``VG_TSEL_EQ_DEPTH`` (8) places, filled from place 0
   (the valid places are the first k, ``q_v`` of the form 0...01...1). Push: the two entries (one
   when it holds only the list's last entry) of the read that was issued two cycles before, if
-  its epoch is current, each unless it is cut, behind the kept entries and in entry order. Pop:
+  its epoch is current, each unless it is cut (by the current cycle's length or, when the
+  switch ends the next cycle, by ``nlen_q``), behind the kept entries and in entry order. Pop:
   the executor takes place 0, or places 0 to 1 or 0 to 2 (the places before the one taken
   passed over), at an entry end, or the places up to the first segment of the new cycle (and up
   to two more passed over) at a boundary; a flush or a cut removes
@@ -999,6 +1044,18 @@ grant or charge to reservation           reservation register (the grant registe
                                          word register, is its input)
 credit, reservation to eligibility       ``res_ok`` register (credit sign: none)
 =======================================  ======================================================
+
+Logic of the switch timing (reasoning; not synthesized on this tree): ``e_nxt2_q`` is a fifth
+saturated difference of the compare stage, in parallel with the other four; ``nlen_q`` is one
+31-bit subtract of two registered differences and a register; ``s_cn_q`` is one normalizing
+add from registers (as ``nadd`` in the jobs) and a register; ``e_new`` gains the ``sw_q``
+select that ``e_use`` has. In list execute the next-cycle cut of the queued places compares
+the registered places with ``nlen_q`` (two 31-bit compares per place, in parallel with the
+executor's decode) and only the result bits pass through the queue shift, beside the existing
+bits; on arrival its compares run in parallel with the current-cycle cut compares. No add or
+compare is placed in series with the worst path below (``sw_q`` through the end compares and
+the queue shift): the ``last`` mark and the drop are merged into the registered bits before
+the shift, and the current-cycle drop after the shift gains one AND input (the ``a2`` flag).
 
 Timing of this tree (``make synth CFG=sensor`` on the commit that brought the pair reads, the
 three-segment executor and the line-octet shapers; slow corner before placement, OpenSTA): the

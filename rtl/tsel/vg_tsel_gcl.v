@@ -143,6 +143,8 @@ module vg_tsel_gcl #(
   wire          nxt_cfg;
   wire          flush_next;
   wire          flush_all;
+  wire [  30:0] nlen;
+  wire          nlen_ok;
   wire [   8:0] pend_lenx;
   wire [  29:0] pend_cycle;
   wire [  29:0] pend_ext;
@@ -257,7 +259,9 @@ module vg_tsel_gcl #(
     .running      (running),
     .nxt_cfg      (nxt_cfg),
     .flush_next   (flush_next),
-    .flush_all    (flush_all)
+    .flush_all    (flush_all),
+    .nlen_q       (nlen),
+    .nlen_ok_q    (nlen_ok)
   );
 
   vg_tsel_gcl_exec #(
@@ -276,6 +280,8 @@ module vg_tsel_gcl #(
     .nxt_cfg    (nxt_cfg),
     .flush_next (flush_next),
     .flush_all  (flush_all),
+    .nlen       (nlen),
+    .nlen_ok    (nlen_ok),
     .oper_bank  (oper_bank),
     .oper_lenx  (oper_lenx),
     .pend_lenx  (pend_lenx),

@@ -5,14 +5,16 @@
 // saturated differences of the registered time to them (compare stage) and raises at_b when
 // the time reaches the next start. Next starts follow the standard's rule (next = CCT when a
 // change is pending and CCT <= S + OCT + OCTE, else S + OCT), computed in three steps (CTA,
-// vg_gcl_next).
+// vg_gcl_next); the start after ConfigChangeTime is precomputed, so a cycle that the change
+// cuts to any length (down to 1 ns) has both following starts in place.
 // Starts the schedule at ConfigChangeTime, restarts it from the operational base time on gate
 // enable or a time step (vg_gcl_resolve), and stops it when the gate is disabled.
 // Latency: time bus to time_q one edge; time_q to the compare registers one edge; at_b,
-// e_use and tb_use are combinational from those registers.
+// e_use, e_new and tb_use are combinational from those registers; nlen_q one edge more.
 // Outputs to list execute: at_b (one cycle), e_use (elapsed ns in the current cycle), e_new
-// (elapsed ns since the next start: with at_b, the elapsed time in the new cycle), tb_use (ns
-// to the next start), running, nxt_cfg, flush_next / flush_all (one cycle).
+// (with at_b, the elapsed time in the new cycle), tb_use (ns to the next start), running,
+// nxt_cfg, flush_next / flush_all (one cycle), nlen_q with nlen_ok_q (the next cycle's length
+// when the start after it is the switch).
 module vg_tsel_gcl_cyc (
   // Clock and datapath reset
   input  wire        clk,
@@ -48,7 +50,10 @@ module vg_tsel_gcl_cyc (
   output reg         running,
   output reg         nxt_cfg,
   output reg         flush_next,
-  output reg         flush_all
+  output reg         flush_all,
+  // Length of the next cycle when the start after it is the switch (truncated or extended)
+  output reg  [30:0] nlen_q,
+  output reg         nlen_ok_q
 );
   `include "vg_tsel_impl.vh"
   `include "vg_gcl_time.vh"
@@ -78,6 +83,7 @@ module vg_tsel_gcl_cyc (
   reg [30:0] e_nxt_q;
   reg [30:0] to_nxt_q;
   reg [30:0] to_nxt2_q;
+  reg [30:0] e_nxt2_q;
   reg        sw_q;  // a boundary was taken in the previous cycle
 
   always @(posedge clk or negedge rst_n) begin
@@ -96,6 +102,7 @@ module vg_tsel_gcl_cyc (
   wire [30:0] e_nxt_w = tdiff(time_sec_q, time_ns_q, s_nxt_sec_q, s_nxt_ns_q);
   wire [30:0] to_nxt_w = tdiff(s_nxt_sec_q, s_nxt_ns_q, time_sec_q, time_ns_q);
   wire [30:0] to_nxt2_w = tdiff(s_nxt2_sec_q, s_nxt2_ns_q, time_sec_q, time_ns_q);
+  wire [30:0] e_nxt2_w = tdiff(time_sec_q, time_ns_q, s_nxt2_sec_q, s_nxt2_ns_q);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -103,19 +110,22 @@ module vg_tsel_gcl_cyc (
       e_nxt_q   <= 31'd0;
       to_nxt_q  <= DT_MAX;
       to_nxt2_q <= DT_MAX;
+      e_nxt2_q  <= 31'd0;
     end else begin
       e_cur_q   <= e_cur_w;
       e_nxt_q   <= e_nxt_w;
       to_nxt_q  <= to_nxt_w;
       to_nxt2_q <= to_nxt2_w;
+      e_nxt2_q  <= e_nxt2_w;
     end
   end
 
   // In the cycle after a boundary the registers against the old starts are one edge behind:
   // the elapsed time is then against the old next start (the new current one) and the time to
-  // the next start is against the old start after it.
+  // the next start is against the old start after it; so is the elapsed time since the next
+  // start, for a second boundary in that cycle (a cycle cut to less than a core cycle).
   assign e_use  = sw_q ? e_nxt_q : e_cur_q;
-  assign e_new  = e_nxt_q;
+  assign e_new  = sw_q ? e_nxt2_q : e_nxt_q;
   assign tb_use = sw_q ? to_nxt2_q : to_nxt_q;
   assign tb_ok  = nxt_valid_q;
   assign at_b   = gate_en && nxt_valid_q && (tb_use == 31'd0);
@@ -212,7 +222,8 @@ module vg_tsel_gcl_cyc (
   wire        jb_new = !pick_nxt && nxt_cfg;  // the cycle at the base is the new list's
   wire [29:0] jb_oct = jb_new ? pend_cycle : oper_cycle;
   wire [29:0] jb_octe = jb_new ? pend_ext : oper_ext;
-  wire        j_go = (j_st_q == J_IDLE) && (req_nxt_q || (req_nxt2_q && nxt_valid_q));
+  // No job starts in a boundary cycle: its base would be the register that the boundary moves.
+  wire        j_go = (j_st_q == J_IDLE) && !at_b && (req_nxt_q || (req_nxt2_q && nxt_valid_q));
   wire        j_use_cct;
   wire [47:0] j_res_sec;
   wire [29:0] j_res_ns;
@@ -261,8 +272,46 @@ module vg_tsel_gcl_cyc (
     end
   end
 
-  // Requests: J_NXT when a change becomes known while running (again after an abort), J_NXT2
-  // after every boundary and after J_NXT.
+  wire set_nxt = start_cct || rs_take || (j_end && j_nxt_q && j_changes);
+  wire set_nxt2 = j_end && !j_nxt_q;
+
+  // The start after next is stale from a change becoming known while running until a J_NXT2
+  // ends (its select sees the change); a boundary then cannot move it up (nxt2_use).
+  reg  n2_stale_q;
+  wire nxt2_use = nxt2_valid_q && !n2_stale_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      n2_stale_q <= 1'b0;
+    end else if (stop || restart || step_pend || start_cct) begin
+      n2_stale_q <= 1'b0;
+    end else if (set_nxt2) begin
+      n2_stale_q <= 1'b0;
+    end else if (cct_rise && running) begin
+      n2_stale_q <= 1'b1;
+    end
+  end
+
+  // The start after ConfigChangeTime, CCT + the new list's cycle time: the new list's first
+  // cycle is never cut (no other change is pending in it). At the boundary that moves the
+  // switch into s_nxt (pre_cn), s_nxt2 takes it at once, so a cycle cut short by the change
+  // (down to 1 ns, shorter than a job) has its next start and the one after it in place. The
+  // add runs while the change is pending, from registers that hold meanwhile.
+  reg  [47:0] s_cn_sec_q;
+  reg  [29:0] s_cn_ns_q;
+  wire [77:0] s_cn_w = nadd(cct_sec, cct_ns, pend_cycle);
+  wire        pre_cn = at_b && nxt2_use && nxt2_cfg_q;
+
+  always @(posedge clk) begin
+    if (cct_valid) begin
+      s_cn_sec_q <= s_cn_w[77:30];
+      s_cn_ns_q  <= s_cn_w[29:0];
+    end
+  end
+
+  // Requests: J_NXT when a change becomes known while running, again after an abort, and at a
+  // boundary that finds no usable start after next (the new next start is then computed from
+  // the new current one); J_NXT2 after every boundary but pre_cn and after J_NXT.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_nxt_q  <= 1'b0;
@@ -271,12 +320,12 @@ module vg_tsel_gcl_cyc (
       req_nxt_q  <= 1'b0;
       req_nxt2_q <= 1'b0;
     end else begin
-      if (cct_rise && running || j_abort && j_nxt_q) begin
+      if (cct_rise && running || j_abort && j_nxt_q || at_b && !nxt2_use) begin
         req_nxt_q <= 1'b1;
       end else if (j_go && pick_nxt) begin
         req_nxt_q <= 1'b0;
       end
-      if (at_b || start_cct || rs_take || j_end && j_nxt_q) begin
+      if ((at_b && !pre_cn) || start_cct || rs_take || j_end && j_nxt_q) begin
         req_nxt2_q <= 1'b1;
       end else if (j_go && !pick_nxt) begin
         req_nxt2_q <= 1'b0;
@@ -287,8 +336,6 @@ module vg_tsel_gcl_cyc (
   // ---------------------------------------------------------------------------------------
   // Start registers
   // ---------------------------------------------------------------------------------------
-  wire set_nxt = start_cct || rs_take || (j_end && j_nxt_q && j_changes);
-  wire set_nxt2 = j_end && !j_nxt_q;
 
   always @(posedge clk) begin
     if (at_b) begin
@@ -314,7 +361,11 @@ module vg_tsel_gcl_cyc (
   end
 
   always @(posedge clk) begin
-    if (set_nxt2) begin
+    if (pre_cn) begin
+      s_nxt2_sec_q <= s_cn_sec_q;
+      s_nxt2_ns_q  <= s_cn_ns_q;
+      nxt2_cfg_q   <= 1'b0;
+    end else if (set_nxt2) begin
       s_nxt2_sec_q <= j_res_sec;
       s_nxt2_ns_q  <= j_res_ns;
       nxt2_cfg_q   <= j_use_cct;
@@ -322,7 +373,8 @@ module vg_tsel_gcl_cyc (
   end
 
   // A start written outside a boundary is compared from the second cycle on (its compare
-  // register is one edge behind); at a boundary the start after the next moves up.
+  // register is one edge behind); at a boundary the start after the next moves up, and the one
+  // written by pre_cn is used from the next cycle on (sw_q selects to_nxt2_q, formed from it).
   reg nxt_arm_q;
   reg nxt2_arm_q;
 
@@ -340,7 +392,7 @@ module vg_tsel_gcl_cyc (
       nxt_arm_q   <= 1'b1;
       nxt_cfg     <= start_cct || (!rs_take && j_use_cct);
     end else if (at_b) begin
-      nxt_valid_q <= nxt2_valid_q;
+      nxt_valid_q <= nxt2_use;
       nxt_arm_q   <= 1'b0;
       nxt_cfg     <= nxt2_cfg_q;
     end else if (nxt_arm_q) begin
@@ -353,7 +405,13 @@ module vg_tsel_gcl_cyc (
     if (!rst_n) begin
       nxt2_valid_q <= 1'b0;
       nxt2_arm_q   <= 1'b0;
-    end else if (stop || restart || step_pend || set_nxt || at_b) begin
+    end else if (stop || restart || step_pend) begin
+      nxt2_valid_q <= 1'b0;
+      nxt2_arm_q   <= 1'b0;
+    end else if (pre_cn) begin
+      nxt2_valid_q <= 1'b1;
+      nxt2_arm_q   <= 1'b0;
+    end else if (set_nxt || at_b) begin
       nxt2_valid_q <= 1'b0;
       nxt2_arm_q   <= 1'b0;
     end else if (set_nxt2) begin
@@ -376,6 +434,27 @@ module vg_tsel_gcl_cyc (
     end
   end
 
-  wire unused_w = &{1'b0, rs_busy, rs_past};
+  // Next cycle's length, s_nxt2 - s_nxt, when s_nxt2 is the switch: the difference of the two
+  // registered times to them (the same time sample, neither saturated: to_nxt_q is 0 only at a
+  // boundary, to_nxt2_q is checked), registered. nlen_ok_q: valid in its cycle, since no start
+  // register changed in the two cycles before it (the compare stage is one edge behind).
+  wire [31:0] nlen_w = {1'b0, to_nxt2_q} - {1'b0, to_nxt_q};
+  wire        chg = at_b || set_nxt || set_nxt2 || stop || restart || step_pend || start_cct;
+  reg         chg_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chg_q     <= 1'b0;
+      nlen_q    <= DT_MAX;
+      nlen_ok_q <= 1'b0;
+    end else begin
+      chg_q     <= chg;
+      nlen_q    <= nlen_w[30:0];
+      nlen_ok_q <= !chg && !chg_q && gate_en && nxt_valid_q && nxt2_use && nxt2_cfg_q &&
+          (to_nxt2_q != DT_MAX);
+    end
+  end
+
+  wire unused_w = &{1'b0, rs_busy, rs_past, nlen_w[31]};
 
 endmodule

@@ -1,15 +1,17 @@
 // vg_tsel_gcl_exec: list execute of the gate control list.
 //
-// Function: prefetches the entries of the current and of the next cycle, one read of an entry
-// pair (2k, 2k + 1) per cycle, from the bank that is operational for that cycle into an
-// eight-place queue of segments (gate states, operation, start and end offset, last, index,
-// cycle tag); holds the entry in effect (cur) and moves to the next segment when the elapsed
-// time in the cycle reaches cur's end offset (never past a last segment), passing over up to
-// two segments that are over as well (three segments a cycle), and to the first segment of the
-// next cycle at a cycle boundary (at_b, passing over those already over against e_new),
-// dropping the segments a truncated cycle left. Drives the gate states (ADMIN_GATES while the
-// schedule is not running) and the hold request (Set-And-Hold-MAC / Set-And-Release-MAC,
-// issued HOLD_ADV / REL_ADV ns early). ev_late: the segment in effect was not queued when due.
+// Function: prefetches the entries of the current and of the next cycle (and of the cycle after
+// it when the switch ends the next one), one read of an entry pair (2k, 2k + 1) per cycle, from
+// the bank that is operational for that cycle into an eight-place queue of segments (gate
+// states, operation, start and end offset, last, index, cycle tag); holds the entry in effect
+// (cur) and moves to the next segment when the elapsed time in the cycle reaches cur's end
+// offset (never past a last segment), passing over up to two segments that are over as well
+// (three segments a cycle), and to the first segment of the next cycle at a cycle boundary
+// (at_b, passing over those already over against e_new). Segments that a truncated cycle cuts
+// are dropped, for the current cycle and, from nlen, for the next one. Drives the gate states
+// (ADMIN_GATES while the schedule is not running) and the hold request (Set-And-Hold-MAC /
+// Set-And-Release-MAC, issued HOLD_ADV / REL_ADV ns early). ev_late: the segment in effect was
+// not queued when due.
 // Latency: a read issued in cycle n is in the queue from cycle n + 3; cur changes one edge
 // after e_use reaches its end; gates and hold are registers.
 // Handshakes: gen_req is a level; a read counts as issued in the cycle gen_gnt is high.
@@ -31,6 +33,8 @@ module vg_tsel_gcl_exec #(
   input  wire                           nxt_cfg,
   input  wire                           flush_next,
   input  wire                           flush_all,
+  input  wire [                   30:0] nlen,
+  input  wire                           nlen_ok,
   // Lists (vg_tsel_gcl_cfg) and configuration
   input  wire                           oper_bank,
   input  wire [                    8:0] oper_lenx,
@@ -93,6 +97,7 @@ module vg_tsel_gcl_exec #(
   reg [D-1:0] q_tag;
   reg [7:0] q_idx[0:D-1];
   reg [29:0] q_start[0:D-1];  // start offset in the cycle (end offset minus interval)
+  reg [D-1:0] q_a2;  // segment of the cycle after the next (its tag is the current one's)
   reg [1:0] ep_q[0:1];  // epoch per cycle tag
   reg [3:0] q_cnt_q;
 
@@ -102,15 +107,19 @@ module vg_tsel_gcl_exec #(
   reg g_tag_q;  // cycle tag of the entries being fetched
   reg [8:0] g_idx_q;  // next entry index
   reg g_done_q;  // every entry of g_tag_q's cycle issued
+  // The prefetch fetches the cycle after the next (the new list's first cycle, tag g_tag_q ==
+  // cur_tag) once the next cycle, which the switch ends, has all its entries queued.
+  reg g_a2_q;
   // Effective position: when every entry of the current cycle is issued (g_done_q), the
   // prefetch moves to the next cycle and may issue its first entry in the same cycle (no
   // bubble between the cycles' entries).
-  wire g_flip = g_done_q && (g_tag_q == cur_tag) && running;
+  wire g_flip = g_done_q && (g_tag_q == cur_tag) && running && !g_a2_q;
   wire p_tag = g_flip ? !g_tag_q : g_tag_q;
   wire [8:0] p_idx = g_flip ? 9'd0 : g_idx_q;
-  wire p_on_cur = (p_tag == cur_tag) && running;
-  wire g_phys = p_on_cur ? oper_bank : (nxt_cfg ? !oper_bank : oper_bank);
-  wire [8:0] g_len = p_on_cur ? oper_lenx : (nxt_cfg ? pend_lenx : oper_lenx);
+  wire p_on_cur = (p_tag == cur_tag) && running && !g_a2_q;
+  wire p_new = g_a2_q || nxt_cfg;  // the cycle fetched is the new list's
+  wire g_phys = p_on_cur ? oper_bank : (p_new ? !oper_bank : oper_bank);
+  wire [8:0] g_len = p_on_cur ? oper_lenx : (p_new ? pend_lenx : oper_lenx);
   reg f1_v;
   reg f2_v;
   // Room for this read's two entries beside the queued ones and two per read in flight.
@@ -121,7 +130,7 @@ module vg_tsel_gcl_exec #(
   // at a boundary while it is still on the ending cycle (the boundary moves it). At a boundary
   // while it fetches the new cycle it goes on.
   wire           g_ok = gate_en && (g_len != 9'd0) && !(g_done_q && !g_flip) && space &&
-      !flush_next && !flush_all && !(at_b && (g_tag_q == cur_tag));
+      !flush_next && !flush_all && !(at_b && (g_tag_q == cur_tag) && !g_a2_q);
   wire g_issue = g_ok && gen_gnt;
   // The read holds entries p_idx (even) and p_idx + 1; the second is in the list unless p_idx
   // is its last entry, and the read holds the last entry when p_idx + 2 reaches the length.
@@ -142,20 +151,28 @@ module vg_tsel_gcl_exec #(
   reg       f1_two;
   reg       f1_phys;
   reg [7:0] f1_idx;
+  reg       f1_a2;
   reg       f2_tag;
   reg [1:0] f2_ep;
   reg       f2_last;
   reg       f2_two;
   reg       f2_phys;
   reg [7:0] f2_idx;
+  reg       f2_a2;
 
+  // f1_a2 / f2_a2: the read is of the cycle after the next; at a boundary that cycle becomes
+  // the next one, and the flag clears.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      f1_v <= 1'b0;
-      f2_v <= 1'b0;
+      f1_v  <= 1'b0;
+      f2_v  <= 1'b0;
+      f1_a2 <= 1'b0;
+      f2_a2 <= 1'b0;
     end else begin
-      f1_v <= g_issue;
-      f2_v <= f1_v;
+      f1_v  <= g_issue;
+      f2_v  <= f1_v;
+      f1_a2 <= g_issue && g_a2_q && !at_b;
+      f2_a2 <= f1_a2 && !at_b;
     end
   end
 
@@ -339,19 +356,36 @@ module vg_tsel_gcl_exec #(
   wire [29:0] f2_end0 = f2_e0[VG_TSEL_ENT_END_LSB+:30];
   wire [29:0] f2_end1 = f2_e1[VG_TSEL_ENT_END_LSB+:30];
   wire trunc_ok = running && tb_ok && !at_b && !sw_q;
-  wire cut_chk = trunc_ok && (f2_tag == cur_tag);
+  wire f2_cur = (f2_tag == cur_tag) && !f2_a2;  // a read of the current cycle
+  wire cut_chk = trunc_ok && f2_cur;
   wire f2_cut0 = cut_chk && ({2'b00, f2_start0} >= clen_q);
   wire f2_cut1 = cut_chk && ({2'b00, f2_start1} >= clen_q);
+  // The same for the next cycle when the switch ends it (nlen, from the cycle timer): its
+  // segments at or after nlen are dropped, and the one that reaches nlen is marked last (it
+  // holds until the switch, and the guard band's look-ahead ends at it).
+  wire ncut_chk = nlen_ok && (f2_tag != cur_tag);
+  wire f2_ncut0 = ncut_chk && ({1'b0, f2_start0} >= nlen);
+  wire f2_ncut1 = ncut_chk && ({1'b0, f2_start1} >= nlen);
+  wire f2_nend0 = ncut_chk && !f2_last0 && ({1'b0, f2_end0} >= nlen);
+  wire f2_nend1 = ncut_chk && !f2_last1 && ({1'b0, f2_end1} >= nlen);
   wire arr_fresh = f2_v && (f2_ep == ep_q[f2_tag]) && !flush_all &&
-      !(drop_next && (f2_tag != cur_tag)) && !(at_b && (f2_tag == cur_tag));
-  wire push0 = arr_fresh && !f2_cut0;
-  wire push1 = arr_fresh && f2_two && !f2_cut1;
+      !(drop_next && ((f2_tag != cur_tag) || f2_a2)) && !(at_b && f2_cur);
+  wire push0 = arr_fresh && !f2_cut0 && !f2_ncut0;
+  wire push1 = arr_fresh && f2_two && !f2_cut1 && !f2_ncut1;
   // A kept segment of a truncated cycle that ends at or after the cycle's length is the last
   // one to execute: the prefetch moves on to the next cycle at the arrival of its read instead
   // of at the arrival of the first cut segment, up to three cycles earlier.
   wire f2_ends0 = cut_chk && !f2_last0 && ({2'b00, f2_end0} >= clen_q);
   wire f2_ends1 = cut_chk && !f2_last1 && ({2'b00, f2_end1} >= clen_q);
   wire cut_move = arr_fresh && (f2_cut0 || f2_ends0 || (f2_two && (f2_cut1 || f2_ends1)));
+  // Move to the cycle after the next while the prefetch is on the next one and the switch ends
+  // it: at the arrival of its last segment to execute (its later reads in flight are dropped by
+  // the epoch), or when all its entries are issued and none is in flight. No read of the
+  // current cycle is in flight then, so the current tag's epoch serves the new reads.
+  wire g_on_nxt = (g_tag_q != cur_tag) && !g_a2_q && running && !at_b && !flush_next;
+  wire ncut_move = g_on_nxt && arr_fresh &&
+      (f2_ncut0 || f2_nend0 || (f2_two && (f2_ncut1 || f2_nend1)));
+  wire ndone_move = g_on_nxt && g_done_q && nlen_ok && !f1_v && !f2_v;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,22 +404,39 @@ module vg_tsel_gcl_exec #(
   reg     [ D-1:0] n_tag;
   reg     [   7:0] n_idx                                       [0:D-1];
   reg     [  29:0] n_start                                     [0:D-1];
+  reg     [ D-1:0] n_a2;
   reg     [   3:0] n_cnt;
   reg     [   3:0] n_pos1;  // place of the read's second entry
   integer          k_s;
+  // Next-cycle cut of the queued places, from the registers (in parallel with the executor's
+  // decode), shifted with them: a cut place is not kept (q_keep), one that reaches the cut is
+  // marked last (q_lastn). n_a2r: the shifted a2 flags before a boundary clears them.
+  reg     [ D-1:0] q_keep;
+  reg     [ D-1:0] q_lastn;
+  reg     [ D-1:0] n_a2r;
+
+  always @* begin
+    for (k_s = 0; k_s < D; k_s = k_s + 1) begin
+      q_keep[k_s] = q_v[k_s] &&
+          !(nlen_ok && (q_tag[k_s] != cur_tag) && ({1'b0, q_start[k_s]} >= nlen));
+      q_lastn[k_s] = q_last[k_s] ||
+          (nlen_ok && (q_tag[k_s] != cur_tag) && ({1'b0, q_end[k_s]} >= nlen));
+    end
+  end
 
   always @* begin
     // Shift out the popped entries.
     for (k_s = 0; k_s < D; k_s = k_s + 1) begin
       if (k_s + {28'd0, pop_n} < D) begin
-        n_v[k_s]     = q_v[k_s+{28'd0, pop_n}];
+        n_v[k_s]     = q_keep[k_s+{28'd0, pop_n}];
         n_gates[k_s] = q_gates[k_s+{28'd0, pop_n}];
         n_op[k_s]    = q_op[k_s+{28'd0, pop_n}];
         n_end[k_s]   = q_end[k_s+{28'd0, pop_n}];
-        n_last[k_s]  = q_last[k_s+{28'd0, pop_n}];
         n_tag[k_s]   = q_tag[k_s+{28'd0, pop_n}];
         n_idx[k_s]   = q_idx[k_s+{28'd0, pop_n}];
         n_start[k_s] = q_start[k_s+{28'd0, pop_n}];
+        n_a2r[k_s]   = q_a2[k_s+{28'd0, pop_n}];
+        n_last[k_s]  = q_lastn[k_s+{28'd0, pop_n}];
       end else begin
         n_v[k_s]     = 1'b0;
         n_gates[k_s] = {NC{1'b0}};
@@ -395,12 +446,15 @@ module vg_tsel_gcl_exec #(
         n_tag[k_s]   = 1'b0;
         n_idx[k_s]   = 8'd0;
         n_start[k_s] = 30'd0;
+        n_a2r[k_s]   = 1'b0;
       end
+      n_a2[k_s] = n_a2r[k_s] && !at_b;
     end
     // A flush of the next cycle keeps only the current cycle's entries (a prefix).
     for (k_s = 0; k_s < D; k_s = k_s + 1) begin
-      if (flush_all || (drop_next && (n_tag[k_s] != cur_tag)) ||
-          (trunc_ok && (n_tag[k_s] == cur_tag) && ({2'b00, n_start[k_s]} >= clen_q))) begin
+      if (flush_all || (drop_next && ((n_tag[k_s] != cur_tag) || n_a2r[k_s])) ||
+          (trunc_ok && (n_tag[k_s] == cur_tag) && !n_a2r[k_s] &&
+          ({2'b00, n_start[k_s]} >= clen_q))) begin
         n_v[k_s] = 1'b0;
       end
     end
@@ -417,20 +471,22 @@ module vg_tsel_gcl_exec #(
         n_gates[k_s] = f2_e0[VG_TSEL_ENT_GATES_LSB+:NC];
         n_op[k_s]    = f2_e0[VG_TSEL_ENT_OP_LSB+:2];
         n_end[k_s]   = f2_end0;
-        n_last[k_s]  = f2_last0;
+        n_last[k_s]  = f2_last0 || f2_nend0;
         n_tag[k_s]   = f2_tag;
         n_idx[k_s]   = f2_idx;
         n_start[k_s] = f2_start0;
+        n_a2[k_s]    = f2_a2 && !at_b;
       end
       if (push1 && ({28'd0, n_pos1} == k_s)) begin
         n_v[k_s]     = 1'b1;
         n_gates[k_s] = f2_e1[VG_TSEL_ENT_GATES_LSB+:NC];
         n_op[k_s]    = f2_e1[VG_TSEL_ENT_OP_LSB+:2];
         n_end[k_s]   = f2_end1;
-        n_last[k_s]  = f2_last1;
+        n_last[k_s]  = f2_last1 || f2_nend1;
         n_tag[k_s]   = f2_tag;
         n_idx[k_s]   = f2_idx1;
         n_start[k_s] = f2_start1;
+        n_a2[k_s]    = f2_a2 && !at_b;
       end
     end
     n_cnt = n_pos1 + {3'd0, push1};
@@ -441,9 +497,11 @@ module vg_tsel_gcl_exec #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       q_v     <= {D{1'b0}};
+      q_a2    <= {D{1'b0}};
       q_cnt_q <= 4'd0;
     end else begin
       q_v     <= n_v;
+      q_a2    <= n_a2 & n_v;
       q_cnt_q <= n_cnt;
     end
   end
@@ -460,17 +518,22 @@ module vg_tsel_gcl_exec #(
     end
   end
 
-  // Epochs: a flush of the next cycle, a boundary (old cycle) and a full flush (both).
+  // Epochs. The next cycle's tag: a flush of the next cycle, the move past a next cycle that
+  // the switch ends. The current tag: a boundary (the old cycle; not while the prefetch fetches
+  // the cycle after the next, whose reads carry that tag), a cut of the current cycle, a flush
+  // of the next cycle while the prefetch is beyond it. Both: a full flush.
+  wire bump_nxt = flush_all || drop_next || ncut_move;
+  wire bump_cur = flush_all || (at_b && !g_a2_q) || cut_move || (drop_next && g_a2_q);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ep_q[0] <= 2'd0;
       ep_q[1] <= 2'd0;
     end else begin
-      if (flush_all || (drop_next && !cur_tag) || (at_b && !cur_tag) ||
-          (cut_move && !cur_tag)) begin
+      if (cur_tag ? bump_nxt : bump_cur) begin
         ep_q[0] <= ep_q[0] + 2'd1;
       end
-      if (flush_all || (drop_next && cur_tag) || (at_b && cur_tag) || (cut_move && cur_tag)) begin
+      if (cur_tag ? bump_cur : bump_nxt) begin
         ep_q[1] <= ep_q[1] + 2'd1;
       end
     end
@@ -484,13 +547,22 @@ module vg_tsel_gcl_exec #(
       g_tag_q  <= 1'b1;
       g_idx_q  <= 9'd0;
       g_done_q <= 1'b0;
+      g_a2_q   <= 1'b0;
     end else if (flush_all) begin
       // Not running: the first start flips the tag to the one fetched here.
       g_tag_q  <= !cur_tag;
       g_idx_q  <= 9'd0;
       g_done_q <= 1'b0;
+      g_a2_q   <= 1'b0;
     end else if (at_b) begin
-      if (g_tag_q == cur_tag) begin
+      g_a2_q <= 1'b0;
+      if (g_a2_q) begin
+        // The cycle after the next becomes the next one: go on fetching it.
+        if (g_issue) begin
+          g_idx_q  <= g_idx_nx;
+          g_done_q <= g_is_last;
+        end
+      end else if (g_tag_q == cur_tag) begin
         // The prefetch had not reached the new cycle (late): fetch it from its start.
         g_tag_q  <= new_tag;
         g_idx_q  <= 9'd0;
@@ -503,10 +575,20 @@ module vg_tsel_gcl_exec #(
         g_idx_q  <= g_idx_nx;
         g_done_q <= g_is_last;
       end
-    end else if (drop_next && (g_tag_q != cur_tag)) begin
+    end else if (drop_next && ((g_tag_q != cur_tag) || g_a2_q)) begin
+      g_tag_q  <= !cur_tag;
       g_idx_q  <= 9'd0;
       g_done_q <= 1'b0;
-    end else if (cut_move && (g_tag_q == cur_tag)) begin
+      g_a2_q   <= 1'b0;
+    end else if (ncut_move || ndone_move) begin
+      // The rest of the next cycle, which the switch ends, is not fetched; the cycle after it
+      // is the new list's first (no read issues in this cycle for it: its epoch moves or its
+      // position is done).
+      g_tag_q  <= cur_tag;
+      g_idx_q  <= 9'd0;
+      g_done_q <= 1'b0;
+      g_a2_q   <= 1'b1;
+    end else if (cut_move && (g_tag_q == cur_tag) && !g_a2_q) begin
       // The rest of the current (truncated) cycle is not fetched. An issue of this cycle was
       // the next cycle's first entry when the prefetch moved there (g_flip); any other read
       // of the current cycle is dropped by its epoch.
@@ -578,7 +660,9 @@ module vg_tsel_gcl_exec #(
       assign la_gates[gl*NC+:NC]  = q_gates[gl];
       assign la_end[gl*30+:30]    = q_end[gl];
       assign la_last[gl]          = q_last[gl];
-      assign la_tag[gl]           = q_tag[gl];
+      // A segment of the cycle after the next is shown as one of the next cycle (the look-ahead
+      // ends before it, at the next cycle's last segment).
+      assign la_tag[gl]           = q_tag[gl] ^ q_a2[gl];
       assign la_op[gl*2+:2]       = q_op[gl];
     end
   endgenerate
