@@ -1698,6 +1698,19 @@ measured, so the offsets at the selector are later by that delay. In the preempt
 guard-band test the hold cuts one frame per run at 25G and 12 at 10G (seed 1); the
 release advance and hold advance other than 0 are not exercised there.
 
+Runs of the scheduling tests on commit ``34323ad`` (the selector's switch inside a cycle: the
+start after ConfigChangeTime precomputed, the next cycle cut before it starts and the new
+list's first cycle prefetched behind it), no change in the working tree: ``VG_COVERAGE=0 make
+test-<name>`` on every registered seed of ``gcl_sched_25g``, ``gcl_sched_10g``,
+``gcl_preempt_25g``, ``gcl_gb_gated_25g``, ``gcl_gb_gated_10g``, ``gcl_preempt_gb_25g``,
+``gcl_preempt_gb_10g``, ``reset_values``, ``sensor_gcl_sched_10g``, ``sensor_gcl_preempt_10g``,
+``sensor_gcl_gb_gated_10g``, ``sensor_gcl_preempt_gb_10g``, ``tx_linerate_sched_25g`` and
+``pwr_rev_gcl_wr_25g``: 21 passed, 0 failed; mutants M06 and M13 (``dv/scripts/run_mutant_one.sh``)
+killed by ``sensor_gcl_sched_10g`` as in the table; ``vg_tsel_grant`` (task ``nc8``) and
+``vg_tsel_cbs`` (tasks ``cbs1``, ``cbs4``) proved by SymbiYosys; ``make lint`` and ``make elab``
+pass. None of these tests places a ConfigChangeTime within the first cycles of a running
+cycle; the switch at such times is not covered by a kept test on this commit.
+
 Power
 -----
 
