@@ -1517,7 +1517,8 @@ Scheduling
 ----------
 
 Top-level tests of the gate control list, the guard band and the credit-based shapers
-(``vg_test_gcl.svh``, ``vg_test_cbs.svh``, ``vg_test_gcl_preempt.svh``), written from
+(``vg_test_gcl.svh``, ``vg_test_cbs.svh``, ``vg_test_gcl_preempt.svh``,
+``vg_test_gcl_bank_rst.svh``), written from
 IEEE 802.1Q (enhancements for scheduled traffic: the list config, cycle timer and list execute
 state machines, SetConfigChangeTime and SetCycleStartTime; the credit-based shaper algorithm
 and Annex L), the tsel window of the register map and the transmission selector page.
@@ -1684,11 +1685,51 @@ pipeline on top.
        checker (``a_recover``, ``a_range``) and every other bound checker on.
      - none
      - none
+   * - gate control list banks over a soft reset
+     - ``gcl_bank_soft_rst_25g`` (gateway), ``sensor_gcl_bank_soft_rst_10g`` (sensor port, 8
+       entries, two classes); seeds 1, 2
+     - A bank model from the register map (conventions: a soft reset keeps configuration; tsel
+       window) and the selector page ("Gate control list", "Reset"): a list write sets entries
+       of the administrative bank, each switch swaps the roles of the banks, a soft reset
+       stops the schedule and changes neither the roles nor the entries. Two rounds, each from
+       a stopped schedule (power-on; then a soft reset while round 1's list B runs): one list
+       switch (round 1) or two (round 2) of lists S (2 to 6 entries, base time in the future,
+       ``GCL_CTRL`` = 3), each entry's gate states the complement of list B's entry of the
+       same index (random past B's length), intervals of 1000 to 4000 ns unlike B's; then list B (2 to 6 entries of
+       random gate states, every class open in one of them, no two neighbours alike, distinct
+       intervals of 1500 to 4000 ns, cycle their sum) written with ``GCL_ADMIN_LIST_LEN``,
+       ``GCL_ADMIN_CYCLE`` and no change requested; ``MAC_CTRL.SOFT_RST`` for 302 ns with
+       ``TX_EN`` and ``RX_EN`` clear, then, as the driver's initialization does,
+       ``STATS_STATUS.INIT_DONE`` polled and ``TX_EN``, ``RX_EN`` set; after it only a new
+       base time in the future and ``GCL_CTRL`` = 3. Checks: both banks read back
+       (``GCL_ACC_ADDR`` BANK 0 and 1, ``GCL_RD_GATES``, ``GCL_RD_INTERVAL``) against the model
+       after every switch, before and after every soft reset and while B runs;
+       ``GCL_STATUS`` [3:0] 0 after each soft reset; ``GCL_ADMIN_LIST_LEN`` and
+       ``GCL_ADMIN_CYCLE`` kept; ``GCL_CCT_*`` against the model; ``GCL_STATUS`` and the
+       operational copies after each switch (``GCL_OPER_LIST_LEN`` entries per cycle B's
+       length); every class backlogged with frames of 60 to 1000 octets for six cycles of B (at
+       least 30 us) and drained while B runs: the schedule checker on every frame, at least 3
+       frames of every class; ``GCL_STATUS`` read every 50 to 200 core cycles: running, no
+       change pending, its entry index the model's entry at a time from 100 ns before the
+       read to 100 ns after it, every entry of B seen so; ``GCL_LATE`` 0; line and host RX
+       scoreboards of each round. On commit ``21e6c84`` (``VG_COVERAGE=0``) all four runs
+       fail in round 1 and have no error in round 2 (two switches before the reset): after
+       the soft reset every administrative entry reads list S's entry (gateway seed 1, entry
+       0: gates 0x0d, 1654 ns, where B's 0xf2, 2742 ns was written), and while B should run
+       the frames lie outside B's windows ("its gate was not open"): gateway seeds 1, 2: 376
+       of 472 and 200 of 247 frames, 63 of 216 and 22 of 122 ``GCL_STATUS`` reads at another
+       entry, 3 frames never on the line (seed 2); sensor port seeds 1, 2: 128 of 143 and 40
+       of 42 frames, 44 of 228 and 8 of 84 reads. The bank read-backs while B runs and before
+       the soft reset between the rounds differ too; after that reset they agree again (the
+       roles swapped back).
+     - none
+     - none
 
 Not checked by these tests: the hold and release advances in time (only their effect on the
 frames); a time step while a schedule runs; ``GATE_ENABLE`` set again with a valid
-operational list; a config change refused while pending; the list read-back registers
-(``GCL_RD_*``) and a software read delaying an entry (``GCL_LATE`` above 0); a shaper with a
+operational list; a config change refused while pending; ``GCL_RD_END`` (``GCL_RD_GATES``
+and ``GCL_RD_INTERVAL`` are read by the bank test only) and a software read delaying an entry
+(``GCL_LATE`` above 0); a shaper with a
 ``CBS_LINE_OVH`` other than its reset value; the guard band with cut-through frames of
 unknown length; ``CBS_CREDIT`` of shapers other than shaper 0; which frame of several
 backlogged classes the selector picks inside a window (strict priority is checked by the

@@ -36,6 +36,7 @@ package vg_top_tests_pkg;
   `include "vg_test_fec_ngood.svh"
   `include "vg_test_ptp_1s_reset.svh"
   `include "vg_test_ptp_1s_fec.svh"
+  `include "vg_test_gcl_bank_rst.svh"
 
   function automatic vg_test_base make_top_test(string name, vg_env env);
     vg_test_apb_regs   t_apb;
@@ -64,6 +65,7 @@ package vg_top_tests_pkg;
     vg_test_fec_ngood  t_fng;
     vg_test_ptp_1s_reset t_p1r;
     vg_test_ptp_1s_fec t_p1f;
+    vg_test_gcl_bank_rst t_gbr;
     case (name)
       "apb_regs": begin t_apb = new(env); return t_apb; end
       "reset_random_init": begin t_rst = new(env); return t_rst; end
@@ -134,6 +136,8 @@ package vg_top_tests_pkg;
       "ptp_onestep_reset_10g": begin t_p1r = new(name, env, 1'b0); return t_p1r; end
       "ptp_onestep_fec_25g": begin t_p1f = new(name, env, 1'b1); return t_p1f; end
       "ptp_onestep_fec_10g": begin t_p1f = new(name, env, 1'b0); return t_p1f; end
+      "gcl_bank_soft_rst_25g": begin t_gbr = new(name, env, 1'b1); return t_gbr; end
+      "gcl_bank_soft_rst_10g": begin t_gbr = new(name, env, 1'b0); return t_gbr; end
       default: return null;
     endcase
   endfunction
