@@ -3360,7 +3360,9 @@ Not checked: the preemptable context (no test sends preemptable frames), frames 
 ``sof`` without ``eof``, a time step with a list running, the restart of a list by
 ``GATE_ENABLE`` rising, ``CFG_LOCK`` on the psfp window, ``PSG_ENT_RD`` read-back of the
 lists, the clear-on-read and snapshot of window 0xD000, clock gating of RXCLS_CORE with a list
-running (``psf_wake``).
+running (``psf_wake``), a list switch whose ConfigChangeTime cuts an entry to less than the
+prefetch time (psfp unit page, "Stream gates", "Cycle-start entry") and a ``CONFIG_CHANGE``
+written in the cycle of an entry change.
 
 Deliberate test bugs of the top-level tests
 -------------------------------------------

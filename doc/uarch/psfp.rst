@@ -549,7 +549,9 @@ References: IEEE 802.1Q, the clauses on stream gates and their state machines in
 filtering and policing" (stream gate instance table, stream gate control list, the
 closed-due-to-invalid-RX and closed-due-to-octets-exceeded states). Modules
 ``vg_psfp_gates`` (query, charge, closed states, power terms), ``vg_psfp_gates_eng`` (lists,
-prefetch, config change) and ``vg_psfp_gates_regs`` (sub-window), file list
+job sequencer, config change), ``vg_psfp_gates_job`` (the list RAM and the job datapath),
+``vg_psfp_gates_rsv`` (the shared resolver and its arbitration) and ``vg_psfp_gates_regs``
+(sub-window), file list
 ``rtl/psfp/psfp_gates.f`` (for the unit's ``psfp.f``). The list operation and
 the config change follow the same standard's scheduled-traffic list (ConfigChange,
 ConfigChangeTime, SetCycleStartTime), exactly as the transmission selector does
@@ -579,8 +581,9 @@ macro (16,384 bits); on the sensor port 32 words, 2,048 bits, flops (the wrapper
 Per gate the engine keeps in flops: the current entry (state, IPV, octet limit, interval,
 index, start time, end offset within the cycle), the start of the current cycle, one
 prefetched next entry with its absolute start time (and whether it starts a cycle and whether
-that cycle is the switch to the new list), the interval tag (8 bits, incremented at every
-entry change) and the octets charged in the current interval (28 bits, saturating).
+that cycle is the switch to the new list), one cycle-start entry (below: entry 0 of a list
+with its start time and whether it is the switch), the interval tag (8 bits, incremented at
+every entry change) and the octets charged in the current interval (28 bits, saturating).
 
 Entry change. Every cycle, for every gate in parallel, the registered time ``time_q`` is
 compared with the start of the prefetched entry (``ge_q``, registered: the compare has a
@@ -592,22 +595,40 @@ current cycle start; one that is the switch to the new list makes the operationa
 the administrative values (list length, base time, cycle time, extension), swaps the banks and
 ends ConfigPending.
 
-Prefetch (one sequencer for all gates, round-robin over the gates with a request; one job at a
+Cycle-start entry. An entry shorter than the prefetch time (below) arises only from a cut: the
+entry in effect at the cycle time, or at a ConfigChangeTime, ends there, because every
+TimeInterval and cycle time is at least ``VG_PSFP_GCL_MIN_NS``. It therefore always ends at a
+cycle start, and the entry after it is entry 0 of the list of that cycle. The job that writes
+a next entry also writes that entry 0 with its start as the gate's cycle-start entry: after an
+entry ``i + 1``, entry 0 at ``Sn`` (P2 below, of the administrative bank when ``Sn`` is the
+ConfigChangeTime); after a wrap to a cycle of the running list while a change is pending with
+ConfigChangeTime valid, entry 0 of the administrative list at ConfigChangeTime; otherwise
+none. A take makes the cycle-start entry the next entry in the same edge, armed, its compare
+formed from its own start in that edge, so it becomes current at its start however short the
+entry before it is. The prefetch of the new current entry then writes the next entry as
+usual: the same entry 0 when the current entry ends at that cycle start (it stays armed), the
+following entry of the cycle otherwise (that entry 0 then starts at least
+``VG_PSFP_GCL_MIN_NS`` after the take, later than the job ends).
+
+Prefetch (one sequencer for all gates, the lowest gate with a request first; one job at a
 time). After every entry change, and whenever a change becomes known (below), the gate asks
 for its next entry. The job, four cycles, one add or compare per cycle:
 
 * P0: RAM read of entry ``i + 1`` of the operational bank (when ``i + 1`` is below the list
   length); ``cand = start(i) + interval(i)``; ``sA = S + OCT`` (cycle start plus cycle time,
   ``vg_gcl_next``).
-* P1: the read word is captured; ``lim = sA + OCTE`` (``vg_gcl_next``).
+* P1: the read word is captured; RAM read of entry 0 of the administrative bank; ``lim = sA +
+  OCTE`` (``vg_gcl_next``).
 * P2: next cycle start ``Sn = CCT`` when a change is pending with ConfigChangeTime valid and
   ``CCT <= lim``, else ``Sn = sA`` (the standard's rule, as in the selector: a change inside
   the current cycle truncates it, one within the extension after its end extends it). The
   next entry wraps to entry 0 of the next cycle when ``i`` is the last entry, or when the end
   offset of ``i`` has reached the cycle time (the list is cut at the cycle time), or when
-  ``cand >= Sn`` (truncation); then entry 0 is read from the bank of that cycle (the
-  administrative bank for the switch).
-* P3: the next entry is written: entry ``i + 1`` at ``cand``, or entry 0 at ``Sn``.
+  ``cand >= Sn`` (truncation). Entry 0 is read from the bank of the cycle at ``Sn`` (the
+  administrative bank for the switch); the entry 0 of P1 is captured.
+* P3: the next entry is written: entry ``i + 1`` at ``cand``, or entry 0 at ``Sn``; and the
+  cycle-start entry (above). A job whose gate took during it (a take of the cycle-start entry)
+  writes nothing; the take asks for a new job.
 
 A start job (the first cycle of a schedule) enters at P2 with the wrap forced and ``Sn`` the
 start time. The last entry of a list, and the entry in effect at the cycle time in an
@@ -615,20 +636,33 @@ extended cycle, hold until the next cycle start.
 
 Timing of the prefetch. A job takes the sequencer for five cycles (P0 to P3 and the idle
 cycle between jobs, in which a waiting register access takes the RAM port first); a start job
-three. A gate's next entry is written and armed at most ``GATES`` jobs and one register access
-after its entry change: ``8 x 5 + 1 + 2`` = 43 core cycles, 110 ns at 2.56 ns, on the
-gateway (``2 x 5 + 1 + 2`` = 13 on the sensor port). Intervals and cycle times are therefore at least ``VG_PSFP_GCL_MIN_NS`` (256
-ns; the register window refuses shorter ones), so every next entry is armed before its start.
-An entry that a cycle cut or a truncation makes shorter than that may delay the start of the
-entry after it by up to the prefetch time; times stay absolute, so nothing drifts (a weakness
-against the standard, which has no such delay).
+three. A gate asks for a job at each entry change, at most twice within the prefetch time (a
+cut entry and the cycle-start entry after it; three times only in the chain of the second
+limit below), so a gate's next entry is written and armed at most ``2 x (GATES - 1) + 1`` jobs
+and one register access after its entry change:
+``15 x 5 + 1 + 2`` = 78 core cycles, 200 ns at 2.56 ns, on the gateway (``3 x 5 + 1 + 2`` =
+18 on the sensor port). Intervals and cycle times are therefore at least
+``VG_PSFP_GCL_MIN_NS`` (256 ns; the register window refuses shorter ones), so every next entry
+of full length is armed before its start, and the entry after a cut entry is the cycle-start
+entry, armed at the take. Entry changes take effect at their times (two edges after the time
+bus reaches them) at every placement of a ConfigChangeTime relative to entry ends and cycle
+starts, with two limits (times stay absolute, so nothing drifts):
+
+* Two starts that the same time sample reaches (an entry shorter than the 2.56 ns time step
+  between two samples) are taken on two consecutive edges: the later one takes effect one
+  core cycle late.
+* Two cut entries in a row, the entry in effect at the cycle time cut to less than the
+  prefetch time and the ConfigChangeTime less than the prefetch time after that cycle start
+  (so entry 0 of the old list is cut as well), need a third entry within the prefetch time:
+  entry 0 of the new list may take effect up to the prefetch time late.
 
 Config change and starts (per gate, as the selector's list config and cycle timer):
 
 * A write of ``PSG_CTRL`` with ``CONFIG_CHANGE`` and ``GATE_ENABLE`` set, while not
-  ConfigPending, sets ConfigPending and asks the shared resolver for ConfigChangeTime from the
-  administrative base time and cycle time (``CCT = ADMIN_BASE`` when it is at or after ``N``,
-  else the first ``ADMIN_BASE + k x ADMIN_CYCLE`` at or after ``N``; ``N`` = the time at the
+  ConfigPending, sets ConfigPending (also in a cycle with an entry change) and asks the shared
+  resolver for ConfigChangeTime from the administrative base time and cycle time
+  (``CCT = ADMIN_BASE`` when it is at or after ``N``, else the first
+  ``ADMIN_BASE + k x ADMIN_CYCLE`` at or after ``N``; ``N`` = the time at the
   start of the resolution plus ``VG_PSFP_GCL_LEAD_NS``, 8,192 ns). While ConfigPending the
   administrative list and parameters are read-only (PSLVERR on a write), so no copy of them is
   kept. ConfigChangeError (``CFG_CHANGE_ERR``, sticky) is set when the base time is before the
@@ -640,24 +674,23 @@ Config change and starts (per gate, as the selector's list config and cycle time
 * ``GATE_ENABLE`` rising with a valid operational list and no change pending, and a time step
   (``tsu_time_step``) while the list runs with no change pending, restart it: the resolver
   gives the first cycle start of the operational base time at or after ``N`` and a start job
-  places entry 0 there. A time step with a change pending resolves CCT again and stops the old
-  list until the new one starts (the step stops the old list first, so it does not set
-  ``CFG_CHANGE_ERR``).
+  places entry 0 there. A time step with a change pending (or in the cycle of the
+  ``CONFIG_CHANGE`` write) resolves CCT again and stops the old list until the new one starts
+  (the step stops the old list first, so it does not set ``CFG_CHANGE_ERR``).
 * ``GATE_ENABLE`` written 0 stops the list and cancels a pending change; the gate shows
   ``ADMIN_STATE`` and ``ADMIN_IPV``.
 
-Resolver sharing. The gates have one resolver (``vg_gcl_resolve``) for all of them and both
-uses (ConfigChangeTime and restart), taken by the lowest gate with a request when it is idle,
-117 cycles per resolution at most: resolutions are rare (a register write, a time step) and
-never on a frame path, and ``N`` is taken when the resolution starts, so waiting in the queue
-does not make the result late. The selector keeps its two (ConfigChangeTime in the list config
-and restart in the cycle timer): one ``GCL_CTRL`` write that sets ``GATE_ENABLE`` and
+Resolver sharing. The gates have one resolver (``vg_gcl_resolve``, in ``vg_psfp_gates_rsv``) for
+all of them and both uses (ConfigChangeTime and restart), taken by the lowest gate with a request
+when it is idle, 117 cycles per resolution at most: resolutions are rare (a register write, a time
+step) and never on a frame path, and ``N`` is taken when the resolution starts, so waiting in the
+queue does not make the result late. The selector keeps its two (ConfigChangeTime in the list
+config and restart in the cycle timer): one ``GCL_CTRL`` write that sets ``GATE_ENABLE`` and
 ``CONFIG_CHANGE`` with a valid operational list starts both in the same cycle, and a shared one
 would delay the restart's start time by a resolution (117 cycles) in that case, a change of the
-selector's behaviour that its tests do not cover; the selector and the gates are also in
-different clock domains (``clk_core_aon`` and the classifier's gated clock), so one resolver for
-both units would need a crossing. Sharing between the two units is therefore the module, not
-the instance.
+selector's behaviour that its tests do not cover; the selector and the gates are also in different
+clock domains (``clk_core_aon`` and the classifier's gated clock), so one resolver for both units
+would need a crossing. Sharing between the two units is therefore the module, not the instance.
 
 Query and charge (``VG_PSFP_GATE_LAT`` cycles, a register per cycle):
 
@@ -735,10 +768,10 @@ vg_gcl_next         the config-change rule of the next cycle start (``S + OCT``,
 
 The transmission selector's list config, cycle timer and the stream gates use these. Not
 shared: the selector's list prefetch (two bank halves, entry pairs, an eight-place queue that
-runs a cycle ahead for entries down to one core cycle) and the gates' prefetch (one next entry
-per gate, one RAM for all gates, entries of at least 256 ns) are different machines for
-different entry rates; sharing one would cost the selector its throughput or the gates a queue
-per gate.
+runs a cycle ahead for entries down to one core cycle) and the gates' prefetch (one next and
+one cycle-start entry per gate, one RAM for all gates, entries of at least 256 ns, shorter
+only where a cycle start cuts them) are different machines for different entry rates; sharing
+one would cost the selector its throughput or the gates a queue per gate.
 
 Stream gates, synthesis
 -----------------------
@@ -749,7 +782,11 @@ not contain it. Its figures come from the OpenROAD flow's synthesis step run on 
 OpenSTA at the slow corner (WC) with a 2,560 ps clock on ``clk`` and ``clk_aon``, 30 % of the
 period as input and output delay and recovery checks off; the scripts were written for this
 run in the build folder and are not a make target, so these figures are not reproduced by one.
-``GATE_LAT`` = 1.
+``GATE_LAT`` = 1. The figures are of the engine before the cycle-start entry and the split
+into ``vg_psfp_gates_rsv`` and ``vg_psfp_gates_job``; that change adds 145 flip-flops per gate
+and 64 shared (1,224 on the gateway, 354 on the sensor port), the compare select of each
+gate's ``ge_q`` (a 2:1 multiplexer of registers before the time compare) and one RAM read per
+job, and was not synthesized.
 
 ==============================  =============  =============
 figure                          sensor port    gateway

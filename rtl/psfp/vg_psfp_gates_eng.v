@@ -1,13 +1,15 @@
-// vg_psfp_gates_eng: stream gate list engine: list RAM, per gate current and next entry, the
-// prefetch and start sequencer, the shared base-time resolver, config change and bank swap.
+// vg_psfp_gates_eng: stream gate list engine: per gate current, next and cycle-start entry,
+// the job sequencer, config change and bank swap.
 //
 // Function: doc/uarch/psfp.rst, "Stream gates". Per gate, every cycle in parallel: an armed
 // next entry whose start the registered time has reached (ge_q) becomes current (take). One
-// sequencer for all gates runs one four-cycle job at a time (P0..P3): a prefetch computes the
-// next entry from the current one (vg_gcl_next for the next cycle start), a start job places
-// entry 0 at a resolved time. One vg_gcl_resolve serves every gate's ConfigChangeTime and
-// restart, one resolution at a time. The list RAM (vg_ram_sp, 64-bit words {gate, bank,
-// entry}) has one port: the register access (sw_req) takes it in a cycle with no job running.
+// sequencer for all gates runs one four-cycle job at a time (P0..P3, datapath and list RAM in
+// vg_psfp_gates_job): a prefetch computes the next entry from the current one and the
+// cycle-start entry (entry 0 at the cycle start that may end the next entry), a start job
+// places entry 0 at a resolved time. A take loads the cycle-start entry as the next entry at
+// once, armed; the job of the new current entry then replaces it (by the same entry when the
+// current one ends at that cycle start). vg_psfp_gates_rsv resolves ConfigChangeTime and
+// restarts. The list RAM has one port: the register access (sw_req) takes it between jobs.
 // Latency: time bus to time_q one edge, ge_q one more, take at the next edge (the state
 // changes two edges after the time reaches a start); a job writes the next entry at the end of
 // P3 and arms it one edge later. sw_done one cycle after the access takes the port.
@@ -79,10 +81,6 @@ module vg_psfp_gates_eng #(
 
   localparam integer G = GATES;
   localparam integer EW = $clog2(GCL_ENTRIES);
-  // RAM word address {gate, physical bank, entry}; GATES is padded to a power of two.
-  localparam integer GW = $clog2(GATES);
-  localparam integer DEPTH_P = (1 << GW) * 2 * GCL_ENTRIES;
-  localparam integer RAW = $clog2(DEPTH_P);
 
   generate
     if (GATES < 2 || GATES > 8) begin : g_check_gates
@@ -92,16 +90,6 @@ module vg_psfp_gates_eng #(
       vg_param_error_psfp_gates_eng_gcl_entries u_param_error ();
     end
   endgenerate
-
-  // RAW = GW + 1 + EW: the word address is the concatenation.
-  function [RAW-1:0] ram_addr;
-    input [GW-1:0] gate;
-    input bank;
-    input [EW-1:0] entry;
-    begin
-      ram_addr = {gate, bank, entry};
-    end
-  endfunction
 
   // ---------------------------------------------------------------------------------------
   // Per gate state (flattened; gate g at [g*W +: W])
@@ -132,6 +120,7 @@ module vg_psfp_gates_eng #(
   reg  [   G-1:0] nrdy_q;
   reg  [   G-1:0] nfirst_q;
   reg  [   G-1:0] ncfg_q;
+  reg  [   G-1:0] nspec_q;  // loaded from the cycle-start entry, its job not yet written
   reg  [64*G-1:0] nw_q;
   reg  [ 4*G-1:0] nidx_q;
   reg  [48*G-1:0] ns_sec_q;
@@ -139,6 +128,12 @@ module vg_psfp_gates_eng #(
   reg  [31*G-1:0] noff_q;
   reg  [   G-1:0] ge_q;
   reg  [ 8*G-1:0] tag_q;
+  // Cycle-start entry: valid, switch to the new list, word, start.
+  reg  [   G-1:0] bv_q;
+  reg  [   G-1:0] bcfg_q;
+  reg  [64*G-1:0] bw_q;
+  reg  [48*G-1:0] bs_sec_q;
+  reg  [30*G-1:0] bs_ns_q;
   // Requests: prefetch, resolution of CCT (admin) or of a restart (oper).
   reg  [   G-1:0] pf_req_q;
   reg  [   G-1:0] rc_req_q;
@@ -157,6 +152,9 @@ module vg_psfp_gates_eng #(
   wire [   G-1:0] rc_go_w;
   wire [   G-1:0] rr_go_w;
   wire            rs_past;
+  wire [     2:0] rs_gate_w;
+  wire            rs_kind_w;
+  wire            rs_run_w;
   wire [    47:0] rs_sec;
   wire [    29:0] rs_ns;
   wire            j_wrap_w;
@@ -166,6 +164,11 @@ module vg_psfp_gates_eng #(
   wire [    63:0] j_word_w;
   wire [    31:0] j_off_w;
   wire [     3:0] j_idx_w;
+  wire            j_bv_w;
+  wire            j_bcfg_w;
+  wire [    63:0] j_bw_w;
+  wire [    47:0] j_bs_sec_w;
+  wire [    29:0] j_bs_ns_w;
 
   assign stop_w = ~cfg_en & (run_q | pend_q | nv_q | rc_req_q | rr_req_q);
   assign chg_w  = cfg_en & cfg_chg & ~pend_q;
@@ -176,12 +179,23 @@ module vg_psfp_gates_eng #(
     for (g = 0; g < G; g = g + 1) begin : g_gate
       // The gate's CCT as the prefetch sees it: pending and resolved.
       wire rise_w = cfg_en[g] && !en_q[g];
+      // A time step in the cycle of a ConfigChange counts as a step with the change pending.
+      wire pend_w = pend_q[g] || chg_w[g];
       wire restart_w = rise_w && operv_q[g] && !pend_q[g] && !cfg_chg[g] ||
-          step_w[g] && !pend_q[g] && (run_q[g] || nv_q[g] || rr_req_q[g]);
-      wire step_pend_w = step_w[g] && pend_q[g];
+          step_w[g] && !pend_w && (run_q[g] || nv_q[g] || rr_req_q[g]);
+      wire step_pend_w = step_w[g] && pend_w;
       // A resolved CCT for a running gate discards its prefetched entry (fetched again).
       wire refetch_w = rs_cct_w[g] && run_q[g];
       wire flush_w = stop_w[g] || restart_w || step_pend_w || refetch_w;
+
+      // A job that writes the entry already loaded from the cycle-start entry (a wrap to the
+      // same cycle start) leaves it armed: its start, and so its compare, are unchanged.
+      wire same_w = nspec_q[g] && j_wrap_w && (j_cfg_w == ncfg_q[g]);
+      // A take loads the cycle-start entry armed: its compare is formed from bs at that edge
+      // (the select is the take without its flush terms; a flushed entry is not armed).
+      wire ldb_w = nrdy_q[g] && ge_q[g] && bv_q[g];
+      wire [47:0] cmp_sec_w = ldb_w ? bs_sec_q[g*48+:48] : ns_sec_q[g*48+:48];
+      wire [29:0] cmp_ns_w = ldb_w ? bs_ns_q[g*30+:30] : ns_ns_q[g*30+:30];
 
       assign take_w[g] = nrdy_q[g] && ge_q[g] && !flush_w;
 
@@ -195,6 +209,8 @@ module vg_psfp_gates_eng #(
           err_q[g]    <= 1'b0;
           nv_q[g]     <= 1'b0;
           nrdy_q[g]   <= 1'b0;
+          bv_q[g]     <= 1'b0;
+          nspec_q[g]  <= 1'b0;
           pf_req_q[g] <= 1'b0;
           rc_req_q[g] <= 1'b0;
           rr_req_q[g] <= 1'b0;
@@ -205,28 +221,31 @@ module vg_psfp_gates_eng #(
           cctn_q[g*30+:30] <= 30'd0;
         end else begin
           en_q[g] <= cfg_en[g];
-          ge_q[g] <= tge(time_sec, time_ns, ns_sec_q[g*48+:48], ns_ns_q[g*30+:30]);
-          // Run, pending, CCT valid and the bank swap.
+          ge_q[g] <= tge(time_sec, time_ns, cmp_sec_w, cmp_ns_w);
+          // Run, pending and CCT valid. A ConfigChange is taken in any cycle but a stop (it
+          // may coincide with an entry change); a take that switches ends it, and a change is
+          // only requested while none is pending, so the two never meet.
           if (stop_w[g]) begin
             run_q[g]  <= 1'b0;
             pend_q[g] <= 1'b0;
             cctv_q[g] <= 1'b0;
-          end else if (restart_w || step_pend_w) begin
-            run_q[g]  <= 1'b0;
-            cctv_q[g] <= 1'b0;
-          end else if (take_w[g]) begin
-            if (nfirst_q[g]) begin
+          end else begin
+            if (restart_w || step_pend_w) begin
+              run_q[g] <= 1'b0;
+            end else if (take_w[g] && nfirst_q[g]) begin
               run_q[g] <= 1'b1;
             end
-            if (ncfg_q[g]) begin
-              pend_q[g]  <= 1'b0;
-              cctv_q[g]  <= 1'b0;
-              operv_q[g] <= 1'b1;
+            if (restart_w || step_pend_w || take_w[g] && ncfg_q[g]) begin
+              cctv_q[g] <= 1'b0;
+            end else if (rs_cct_w[g]) begin
+              cctv_q[g] <= 1'b1;
             end
-          end else if (chg_w[g]) begin
-            pend_q[g] <= 1'b1;
-          end else if (rs_cct_w[g]) begin
-            cctv_q[g] <= 1'b1;
+            if (take_w[g] && ncfg_q[g]) begin
+              pend_q[g]  <= 1'b0;
+              operv_q[g] <= 1'b1;
+            end else if (chg_w[g]) begin
+              pend_q[g] <= 1'b1;
+            end
           end
           if (rs_cct_w[g] && rs_past && run_q[g]) begin
             err_q[g] <= 1'b1;
@@ -244,15 +263,33 @@ module vg_psfp_gates_eng #(
           end else if (restart_w) begin
             rr_req_q[g] <= 1'b1;
           end
-          // Next entry: written by a job, armed one edge later, gone at a take or a flush.
-          if (flush_w || take_w[g]) begin
+          // Next entry: written by a job (armed one edge later) or, at a take, from the
+          // cycle-start entry (armed); gone at a flush. A take comes before a job's write in
+          // the same cycle (the job was for the entry taken before; the take also kills it).
+          // The cycle-start entry is used once.
+          if (flush_w) begin
             nv_q[g]   <= 1'b0;
             nrdy_q[g] <= 1'b0;
+          end else if (take_w[g]) begin
+            nv_q[g]   <= bv_q[g];
+            nrdy_q[g] <= bv_q[g];
           end else if (wr_nxt_w[g]) begin
             nv_q[g]   <= 1'b1;
-            nrdy_q[g] <= 1'b0;
+            nrdy_q[g] <= same_w ? nv_q[g] : 1'b0;
           end else begin
             nrdy_q[g] <= nv_q[g];
+          end
+          if (flush_w || take_w[g]) begin
+            bv_q[g] <= 1'b0;
+          end else if (wr_nxt_w[g]) begin
+            bv_q[g] <= j_bv_w;
+          end
+          if (flush_w) begin
+            nspec_q[g] <= 1'b0;
+          end else if (take_w[g]) begin
+            nspec_q[g] <= bv_q[g];
+          end else if (wr_nxt_w[g]) begin
+            nspec_q[g] <= 1'b0;
           end
           // Prefetch request: after every take and every refetch, while the list runs.
           if (stop_w[g] || restart_w || step_pend_w || pf_go_w[g]) begin
@@ -294,7 +331,15 @@ module vg_psfp_gates_eng #(
             sc_ns_q[g*30+:30]  <= ns_ns_q[g*30+:30];
           end
         end
-        if (wr_nxt_w[g]) begin
+        if (take_w[g] && bv_q[g]) begin
+          nw_q[g*64+:64]     <= bw_q[g*64+:64];
+          nidx_q[g*4+:4]     <= 4'd0;
+          ns_sec_q[g*48+:48] <= bs_sec_q[g*48+:48];
+          ns_ns_q[g*30+:30]  <= bs_ns_q[g*30+:30];
+          noff_q[g*31+:31]   <= {1'b0, bw_q[g*64+VG_PSG_ENT_IVL_LSB+:30]};
+          nfirst_q[g]        <= 1'b1;
+          ncfg_q[g]          <= bcfg_q[g];
+        end else if (wr_nxt_w[g]) begin
           nw_q[g*64+:64]     <= j_word_w;
           nidx_q[g*4+:4]     <= j_idx_w;
           ns_sec_q[g*48+:48] <= j_sn_sec_w;
@@ -302,6 +347,12 @@ module vg_psfp_gates_eng #(
           noff_q[g*31+:31]   <= j_off_w[31] ? 31'h7fff_ffff : j_off_w[30:0];
           nfirst_q[g]        <= j_wrap_w;
           ncfg_q[g]          <= j_wrap_w && j_cfg_w;
+        end
+        if (wr_nxt_w[g]) begin
+          bw_q[g*64+:64]     <= j_bw_w;
+          bs_sec_q[g*48+:48] <= j_bs_sec_w;
+          bs_ns_q[g*30+:30]  <= j_bs_ns_w;
+          bcfg_q[g]          <= j_bcfg_w;
         end
       end
 
@@ -351,82 +402,43 @@ module vg_psfp_gates_eng #(
   assign nxt_rdy       = nrdy_q;
 
   // ---------------------------------------------------------------------------------------
-  // Resolver: lowest gate with a request, when idle and no start job is waiting
+  // Resolver (one for all gates; it does not start while a start job waits)
   // ---------------------------------------------------------------------------------------
-  reg             rs_run_q;
-  reg     [  2:0] rs_gate_q;
-  reg             rs_cct_q;  // resolving CCT (else a restart)
-  reg             rs_kill_q;
-  reg             st_pend_q;  // a start job waits for the sequencer
-  reg     [  2:0] st_gate_q;
-  reg             st_cfg_q;
-  reg     [  2:0] rq_gate_w;
-  reg             rq_any_w;
-  wire            rs_start_w;
-  wire            rs_done;
-  wire            rs_busy;
-  wire            rs_ok_w;
-  wire    [G-1:0] rs_hit_w;
-  integer         k;
+  reg       st_pend_q;  // a start job waits for the sequencer
+  reg [2:0] st_gate_q;
+  reg       st_cfg_q;
 
-  always @* begin
-    rq_gate_w = 3'd0;
-    rq_any_w  = 1'b0;
-    for (k = G - 1; k >= 0; k = k - 1) begin
-      if (rc_req_q[k] || rr_req_q[k]) begin
-        rq_gate_w = k[2:0];
-        rq_any_w  = 1'b1;
-      end
-    end
-  end
-
-  assign rs_start_w = rq_any_w && !rs_run_q && !st_pend_q;
-  assign rc_go_w    = rs_start_w ? (rc_req_q & ({{(G - 1) {1'b0}}, 1'b1} << rq_gate_w)) : {G{1'b0}};
-  assign rr_go_w    = rs_start_w ? (~rc_req_q & rr_req_q & ({{(G - 1) {1'b0}}, 1'b1} << rq_gate_w)) :
-      {G{1'b0}};
-
-  vg_gcl_resolve #(
+  vg_psfp_gates_rsv #(
+    .GATES  (G),
     .LEAD_NS(VG_PSFP_GCL_LEAD_NS)
-  ) u_resolve (
-    .clk(clk),
-    .rst_n(dp_rst_n),
-    .start(rs_start_w),
-    .now_sec(time_sec),
-    .now_ns(time_ns),
-    .base_sec(rc_req_q[rq_gate_w[GW-1:0]] ? cfg_base_sec[rq_gate_w*48+:48] : obs_q[rq_gate_w*48+:48]),
-    .base_ns(rc_req_q[rq_gate_w[GW-1:0]] ? cfg_base_ns[rq_gate_w*30+:30] : obn_q[rq_gate_w*30+:30]),
-    .cycle(rc_req_q[rq_gate_w[GW-1:0]] ? cfg_cycle[rq_gate_w*30+:30] : ocyc_q[rq_gate_w*30+:30]),
-    .busy(rs_busy),
-    .done(rs_done),
-    .res_sec(rs_sec),
-    .res_ns(rs_ns),
-    .past(rs_past)
+  ) u_rsv (
+    .clk         (clk),
+    .dp_rst_n    (dp_rst_n),
+    .time_sec    (time_sec),
+    .time_ns     (time_ns),
+    .rc_req      (rc_req_q),
+    .rr_req      (rr_req_q),
+    .stop        (stop_w),
+    .chg         (chg_w),
+    .step        (step_w),
+    .st_wait     (st_pend_q),
+    .adm_base_sec(cfg_base_sec),
+    .adm_base_ns (cfg_base_ns),
+    .adm_cycle   (cfg_cycle),
+    .op_base_sec (obs_q),
+    .op_base_ns  (obn_q),
+    .op_cycle    (ocyc_q),
+    .rc_go       (rc_go_w),
+    .rr_go       (rr_go_w),
+    .rs_cct      (rs_cct_w),
+    .rs_rst      (rs_rst_w),
+    .rs_gate     (rs_gate_w),
+    .rs_kind     (rs_kind_w),
+    .rs_sec      (rs_sec),
+    .rs_ns       (rs_ns),
+    .rs_past     (rs_past),
+    .rs_run      (rs_run_w)
   );
-
-  // A gate stopped, restarted or asked again during its resolution drops the result.
-  assign rs_hit_w = {{(G - 1) {1'b0}}, 1'b1} << rs_gate_q;
-  assign rs_ok_w  = rs_run_q && rs_done && !rs_kill_q &&
-      ((stop_w | rc_req_q | rr_req_q) & rs_hit_w) == {G{1'b0}};
-  assign rs_cct_w = (rs_ok_w && rs_cct_q) ? rs_hit_w : {G{1'b0}};
-  assign rs_rst_w = (rs_ok_w && !rs_cct_q) ? rs_hit_w : {G{1'b0}};
-
-  always @(posedge clk or negedge dp_rst_n) begin
-    if (!dp_rst_n) begin
-      rs_run_q  <= 1'b0;
-      rs_gate_q <= 3'd0;
-      rs_cct_q  <= 1'b0;
-      rs_kill_q <= 1'b0;
-    end else if (rs_start_w) begin
-      rs_run_q  <= 1'b1;
-      rs_gate_q <= rq_gate_w;
-      rs_cct_q  <= rc_req_q[rq_gate_w[GW-1:0]];
-      rs_kill_q <= 1'b0;
-    end else if (rs_done) begin
-      rs_run_q <= 1'b0;
-    end else if (rs_run_q && ((stop_w | chg_w | step_w) & rs_hit_w) != {G{1'b0}}) begin
-      rs_kill_q <= 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------------------
   // Sequencer: P0..P3 (a start job enters at P2), the register access between jobs
@@ -437,36 +449,19 @@ module vg_psfp_gates_eng #(
   localparam [2:0] S_P2 = 3'd3;
   localparam [2:0] S_P3 = 3'd4;
 
-  reg     [    2:0] sq_q;
-  reg     [    2:0] sq_nx;
-  reg     [    2:0] jg_q;  // gate of the job
-  reg               jst_q;  // start job
-  reg               jkill_q;
-  reg               jcut_q;  // the current entry is the list's last or has reached the cycle time
-  reg     [   47:0] cand_sec_q;
-  reg     [   29:0] cand_ns_q;
-  reg     [   63:0] e1_q;  // entry i + 1
-  reg               wrap_q;
-  reg               jcfg_q;
-  reg     [   47:0] sn_sec_q;
-  reg     [   29:0] sn_ns_q;
-  reg     [    2:0] pf_gate_w;
-  reg               pf_any_w;
-  integer           m;
-  wire              sw_take_w;
-  wire              st_take_w;
-  wire              pf_take_w;
-  wire              n_use_cct;
-  wire    [   47:0] n_res_sec;
-  wire    [   29:0] n_res_ns;
-  wire    [   77:0] cand_w;
-  wire    [  G-1:0] jhit_w;
-  wire    [  G-1:0] st_hit_w;
-  wire              ram_ce_w;
-  reg     [RAW-1:0] ram_addr_w;
-  wire    [   63:0] ram_rdata_w;
-  wire    [    4:0] inext_w;
-  wire              wrap_w;
+  reg     [  2:0] sq_q;
+  reg     [  2:0] sq_nx;
+  reg     [  2:0] jg_q;  // gate of the job
+  reg             jst_q;  // start job
+  reg             jkill_q;
+  reg     [  2:0] pf_gate_w;
+  reg             pf_any_w;
+  integer         m;
+  wire            sw_take_w;
+  wire            st_take_w;
+  wire            pf_take_w;
+  wire    [G-1:0] jhit_w;
+  wire    [G-1:0] st_hit_w;
 
   always @* begin
     pf_gate_w = 3'd0;
@@ -520,120 +515,85 @@ module vg_psfp_gates_eng #(
         st_pend_q <= 1'b0;
       end else if ((rs_cct_w & ~run_q) != {G{1'b0}} || rs_rst_w != {G{1'b0}}) begin
         st_pend_q <= 1'b1;
-        st_gate_q <= rs_gate_q;
-        st_cfg_q  <= rs_cct_q;
+        st_gate_q <= rs_gate_w;
+        st_cfg_q  <= rs_kind_w;
       end
+      // A take of the job's gate (from its cycle-start entry) changes the current entry.
       if (st_take_w || pf_take_w) begin
         jkill_q <= 1'b0;
-      end else if (((stop_w | step_w | rs_cct_w) & jhit_w) != {G{1'b0}}) begin
+      end else if (((stop_w | step_w | rs_cct_w | take_w) & jhit_w) != {G{1'b0}}) begin
         jkill_q <= 1'b1;
       end
     end
   end
 
-  // P0: entry i + 1 of the operational bank, cand = start + interval, sA (vg_gcl_next).
-  assign inext_w  = {1'b0, cidx_q[jg_q*4+:4]} + 5'd1;
-  assign cand_w   = nadd(cs_sec_q[jg_q*48+:48], cs_ns_q[jg_q*30+:30],
-                         cw_q[jg_q*64+VG_PSG_ENT_IVL_LSB+:30]);
-  // P2: wrap to entry 0 of the next cycle (forced for a start job).
-  assign wrap_w   = jst_q || jcut_q || tge(cand_sec_q, cand_ns_q, n_res_sec, n_res_ns);
-
   always @(posedge clk) begin
     if (st_take_w) begin
       jg_q  <= st_gate_q;
       jst_q <= 1'b1;
-      jcfg_q <= st_cfg_q;
     end else if (pf_take_w) begin
       jg_q  <= pf_gate_w;
       jst_q <= 1'b0;
     end
-    if (sq_q == S_P0) begin
-      cand_sec_q <= cand_w[77:30];
-      cand_ns_q  <= cand_w[29:0];
-      jcut_q     <= (inext_w >= olen_q[jg_q*5+:5]) ||
-          (coff_q[jg_q*31+:31] >= {1'b0, ocyc_q[jg_q*30+:30]});
-    end
-    if (sq_q == S_P1) begin
-      e1_q <= ram_rdata_w;
-    end
-    if (sq_q == S_P2) begin
-      wrap_q <= wrap_w;
-      if (!jst_q) begin
-        jcfg_q   <= n_use_cct;
-        sn_sec_q <= n_res_sec;
-        sn_ns_q  <= n_res_ns;
-      end
-    end
-    if (st_take_w) begin
-      sn_sec_q <= rs_sec;
-      sn_ns_q  <= rs_ns;
-    end
   end
 
-  vg_gcl_next u_next (
-    .clk      (clk),
-    .ld       (sq_q == S_P0),
-    .step     (sq_q == S_P1),
-    .base_sec (sc_sec_q[jg_q*48+:48]),
-    .base_ns  (sc_ns_q[jg_q*30+:30]),
-    .oct      (ocyc_q[jg_q*30+:30]),
-    .octe     (oext_q[jg_q*30+:30]),
-    .pend_ok  (1'b1),
-    .cct_valid(pend_q[jg_q[GW-1:0]] && cctv_q[jg_q[GW-1:0]]),
-    .cct_sec  (ccts_q[jg_q*48+:48]),
-    .cct_ns   (cctn_q[jg_q*30+:30]),
-    .use_cct  (n_use_cct),
-    .res_sec  (n_res_sec),
-    .res_ns   (n_res_ns)
+  // P3: the next entry of gate jg_q (unless killed) and its cycle-start entry, from the job
+  // datapath; a take of that gate in the same cycle takes precedence over the write.
+  assign wr_nxt_w = (sq_q == S_P3 && !jkill_q) ? jhit_w : {G{1'b0}};
+
+  vg_psfp_gates_job #(
+    .GATES      (G),
+    .GCL_ENTRIES(GCL_ENTRIES)
+  ) u_job (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .p0      (sq_q == S_P0),
+    .p1      (sq_q == S_P1),
+    .p2      (sq_q == S_P2),
+    .st_take (st_take_w),
+    .jg      (jg_q),
+    .jst     (jst_q),
+    .st_cfg  (st_cfg_q),
+    .st_sec  (rs_sec),
+    .st_ns   (rs_ns),
+    .sw_take (sw_take_w),
+    .sw_we   (sw_we),
+    .sw_gate (sw_gate),
+    .sw_oper (sw_oper),
+    .sw_entry(sw_entry),
+    .sw_wdata(sw_wdata),
+    .sw_rdata(sw_rdata),
+    .cidx    (cidx_q),
+    .cw      (cw_q),
+    .cs_sec  (cs_sec_q),
+    .cs_ns   (cs_ns_q),
+    .coff    (coff_q),
+    .sc_sec  (sc_sec_q),
+    .sc_ns   (sc_ns_q),
+    .olen    (olen_q),
+    .ocyc    (ocyc_q),
+    .oext    (oext_q),
+    .obank   (obank_q),
+    .pend    (pend_q),
+    .cctv    (cctv_q),
+    .ccts    (ccts_q),
+    .cctn    (cctn_q),
+    .j_wrap  (j_wrap_w),
+    .j_cfg   (j_cfg_w),
+    .j_word  (j_word_w),
+    .j_idx   (j_idx_w),
+    .j_sn_sec(j_sn_sec_w),
+    .j_sn_ns (j_sn_ns_w),
+    .j_off   (j_off_w),
+    .j_bv    (j_bv_w),
+    .j_bcfg  (j_bcfg_w),
+    .j_bw    (j_bw_w),
+    .j_bs_sec(j_bs_sec_w),
+    .j_bs_ns (j_bs_ns_w)
   );
 
-  // P3: the next entry of gate jg_q (unless killed).
-  assign wr_nxt_w   = (sq_q == S_P3 && !jkill_q) ? jhit_w : {G{1'b0}};
-  assign j_wrap_w   = wrap_q;
-  assign j_cfg_w    = jcfg_q;
-  assign j_word_w   = wrap_q ? ram_rdata_w : e1_q;
-  assign j_idx_w    = wrap_q ? 4'd0 : cidx_q[jg_q*4+:4] + 4'd1;
-  assign j_sn_sec_w = wrap_q ? sn_sec_q : cand_sec_q;
-  assign j_sn_ns_w  = wrap_q ? sn_ns_q : cand_ns_q;
-  assign j_off_w    = wrap_q ? {2'b00, ram_rdata_w[VG_PSG_ENT_IVL_LSB+:30]} :
-      {1'b0, coff_q[jg_q*31+:31]} + {2'b00, e1_q[VG_PSG_ENT_IVL_LSB+:30]};
-
-  // ---------------------------------------------------------------------------------------
-  // List RAM: P0 reads entry i + 1, P2 entry 0 of a wrap; the register access between jobs
-  // ---------------------------------------------------------------------------------------
-  wire p2_rd_w = (sq_q == S_P2) && wrap_w;
-  wire p2_bank_w = (jst_q ? jcfg_q : n_use_cct) ^ obank_q[jg_q[GW-1:0]];
-
-  assign ram_ce_w = sw_take_w || (sq_q == S_P0) || p2_rd_w;
-
-  always @* begin
-    if (sw_take_w) begin
-      ram_addr_w = ram_addr(sw_gate[GW-1:0], sw_oper ^ !obank_q[sw_gate[GW-1:0]], sw_entry[EW-1:0]);
-    end else if (sq_q == S_P0) begin
-      ram_addr_w = ram_addr(jg_q[GW-1:0], obank_q[jg_q[GW-1:0]], inext_w[EW-1:0]);
-    end else begin
-      ram_addr_w = ram_addr(jg_q[GW-1:0], p2_bank_w, {EW{1'b0}});
-    end
-  end
-
-  vg_ram_sp #(
-    .W    (VG_PSG_ENT_W),
-    .DEPTH(DEPTH_P),
-    .OREG (0)
-  ) u_list (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .ce   (ram_ce_w),
-    .we   (sw_take_w && sw_we),
-    .addr (ram_addr_w),
-    .wdata(sw_wdata),
-    .rdata(ram_rdata_w)
-  );
-
-  assign sw_rdata = ram_rdata_w;
-  assign busy     = (sq_q != S_IDLE) || st_pend_q || rs_run_q || (pf_req_q != {G{1'b0}}) ||
+  assign busy     = (sq_q != S_IDLE) || st_pend_q || rs_run_w || (pf_req_q != {G{1'b0}}) ||
       (rc_req_q != {G{1'b0}}) || (rr_req_q != {G{1'b0}});
 
-  wire unused_w = &{1'b0, rs_busy, sw_gate, sw_entry};
 
 endmodule
