@@ -3364,6 +3364,16 @@ running (``psf_wake``), a list switch whose ConfigChangeTime cuts an entry to le
 prefetch time (psfp unit page, "Stream gates", "Cycle-start entry") and a ``CONFIG_CHANGE``
 written in the cycle of an entry change.
 
+Runs of the tests of this section on commit ``e0a974e`` (the stream gates' cycle-start entry,
+``vg_psfp_gates_rsv`` and ``vg_psfp_gates_job``): ``VG_COVERAGE=0 make test-<name>`` on every
+registered seed of ``psfp_sid_25g``, ``psfp_sensor_sid_10g``, ``psfp_gate_25g``,
+``psfp_sensor_gate_10g``, ``psfp_ipv_25g``, ``psfp_sdu_25g``, ``psfp_sensor_sdu_10g``,
+``psfp_meter_25g``, ``psfp_sensor_meter_10g``, ``psfp_meter_rate_25g``, ``psfp_linerate_25g``,
+``psfp_rewrite_25g``, ``psfp_reset_25g``, ``psfp_sensor_reset_10g``, ``psfp_gate_reset_25g``
+and ``psfp_sensor_gate_reset_10g``: 23 passed, 0 failed; ``psfp_linerate_util`` and
+``psfp_linerate_decisions`` 1.0000 (``make test-psfp_linerate_25g``). ``make lint`` and
+``make elab`` pass on the same tree.
+
 Deliberate test bugs of the top-level tests
 -------------------------------------------
 

@@ -776,8 +776,8 @@ one would cost the selector its throughput or the gates a queue per gate.
 Stream gates, synthesis
 -----------------------
 
-``vg_psfp_gates`` is not yet instantiated by the unit top on this tree, so ``make synth`` does
-not contain it. Its figures come from the OpenROAD flow's synthesis step run on the module alone
+The unit top instantiates ``vg_psfp_gates``, so ``make synth`` contains it within psfp. The
+figures below are of the module alone, from the OpenROAD flow's synthesis step run on it
 (Yosys with the slang front end, ``-noabc`` and the flow's ABC mapping, as ``make synth``) and
 OpenSTA at the slow corner (WC) with a 2,560 ps clock on ``clk`` and ``clk_aon``, 30 % of the
 period as input and output delay and recovery checks off; the scripts were written for this
