@@ -1739,8 +1739,10 @@ measured, so the offsets at the selector are later by that delay. In the preempt
 guard-band test the hold cuts one frame per run at 25G and 12 at 10G (seed 1); the
 release advance and hold advance other than 0 are not exercised there.
 
-The roles of the two list banks over a soft reset (selector page, "Reset") have no test in the
-repository. A probe in the top-level bench, outside the repository and not part of the tests
+The roles of the two list banks over a soft reset (selector page, "Reset") are checked by
+``gcl_bank_soft_rst_25g`` and ``sensor_gcl_bank_soft_rst_10g`` (above); on commit ``79f662f``
+(the bank roles on the register reset) both pass on seeds 1 and 2 (``VG_COVERAGE=0``). Before
+those tests, a probe in the top-level bench, outside the repository and not part of the tests
 (one switch, a new administrative list B written with ``GCL_ADMIN_LIST_LEN`` and
 ``GCL_ADMIN_CYCLE``, ``MAC_CTRL.SOFT_RST`` for 300 ns, the entries read back with BANK 0 and
 BANK 1, then a config change to B and B read back as operational; the same after two

@@ -587,7 +587,7 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   cycles, 79 ns at 25G and 199 ns at 10G, of idle blocks at start-up). `ptp_onestep_reset_*`
   do not run `rst_core_n` alone (it also resets the registers and the clock, as power-on does).
 - Selector: the roles of the two list banks are on the register reset and kept over a soft
-  reset (selector page, "Reset"); no test in the repository checks that yet. A soft reset
+  reset (selector page, "Reset"; `gcl_bank_soft_rst_25g`, `sensor_gcl_bank_soft_rst_10g`). A soft reset
   whose datapath reset meets the switch of a pending change leaves the roles swapped, and
   loses its `GCL_CFG_DONE` cause when the switch falls on the edge at which the reset asserts
   (by reasoning, not run), so software rewrites the administrative list after a soft reset
