@@ -1579,6 +1579,58 @@ pipeline on top.
        scoreboards.
      - none
      - none
+   * - gate control list switch early in a cycle of the running list
+     - ``gcl_switch_early_25g``, ``gcl_switch_early_10g`` (gateway),
+       ``sensor_gcl_switch_early_10g`` (sensor port); seed 1
+     - Lists of 3 to 6 ns entries with random gate states (the first L - 1 entries at least
+       28 ns together), no traffic. The first starts from idle (base time 12 us ahead,
+       ``GCL_CTRL`` = 3); then each point writes a new list, clears ``GCL_LATE`` and sets the
+       administrative base to a cycle start of the running list at least 10 us ahead plus d ns
+       (``GCL_CTRL`` = 3). Points: d = 0 to 20 ns in 1 ns steps and d = cycle - 1, - 2, - 3
+       with 8-entry lists and cycle 128 ns, the same with 12-entry lists (gateway), d = 0 to 20
+       in 2 ns steps with 8 entries and cycle 129 ns, d = 0 to 20 in 1 ns steps with 12 entries
+       (sensor port: 8) and cycle 1000 ns; on the sensor port also 27 switches at d = 12 ns
+       with six ``GCL_ACC_ADDR`` writes of the operational bank starting from 40 ns before to
+       12 ns after the start of the cut cycle in 2 ns steps (``GCL_RD_GATES`` then holds entry 5
+       of the old or the new list), each after a switch at d = 40 to 66 ns that moves the cycle
+       starts against the clock edges. Per switch: ``GCL_CCT_*`` against the model;
+       ``GCL_STATUS`` read 3 ns after the ConfigChangeTime and in the next seven cycles of the
+       new list (16 to 23 ns and 64 ns into the cycle, timed by the read's request on the
+       register bus): its entry index one of the entries that the model (``vg_gcl_model``, one
+       window per entry) has in effect from 12 ns before to 4 ns after the read, at least two
+       reads where the model excludes the last entry, at least two distinct indices, RUNNING
+       and OPER_VALID set and CONFIG_PENDING clear from 16 ns after the ConfigChangeTime;
+       ``GCL_LATE`` 0 after the reads; the operational copies. A failing switch is followed by
+       ``GATE_ENABLE`` 0 and a new start, so every point runs; the log lists the failing points
+       (``INFO  failing switch ...``). Then a switch (d = 64 ns) to a 2000 ns cycle with a
+       1000 ns window for one class set and the rest of the cycle for another, and 12 frames of
+       60 to 400 octets in those classes: the schedule checker on every frame, line and host RX
+       scoreboards. Not checked: the gate states on the line in the short entries (no frame
+       fits in them; the entry index and ``GCL_LATE`` stand for them), an entry shown up to
+       about four core cycles early or late while ``GCL_LATE`` stays 0 (the read tolerance),
+       cycle time extensions, base times in the past, the stream gates.
+       On commit ``21e6c84`` with these tests added (seed 1, ``VG_COVERAGE=0``) all three fail.
+       ``gcl_switch_early_25g`` and ``gcl_switch_early_10g``: 57 of 81 switches each. The list
+       stands in its last entry from its second cycle on (``GCL_STATUS`` 0x0007000C, 12 entries
+       0x000B000C, in every read from about 140 ns after the ConfigChangeTime; RUNNING set, no
+       change pending) at d = 1 to 14 with 8 and with 12 entries (128 ns), at d = 2 to 14
+       (129 ns, even d) and at d = 1 to 13 (12 entries, 1000 ns), with ``GCL_LATE`` 1 or 2 at
+       most of those points (0 at d = 13 and 14 with 8 entries and 128 ns at 25G, at d = 14 at
+       10G, at d = 14 with 129 ns); the index moves but ``GCL_LATE`` reads 1 at d = 15, 16, 17
+       and 19 with 12 entries (128 ns) and at d = 14 to 18 (12 entries, 1000 ns). The other
+       points pass (d = 0 in every sweep, d = cycle - 1 to - 3, d = 15 to 20 with 8 entries and
+       128 ns), and so does the traffic phase (12 frames inside their windows).
+       ``sensor_gcl_switch_early_10g``:
+       62 of 111 switches; the list stands in its last entry (0x0007000C) at d = 1 to 14
+       (128 ns), d = 2 to 12 (129 ns, even d) and d = 1 to 15 (1000 ns), ``GCL_LATE`` 0, 1 or
+       2 there, and at all 27 points at d = 12 with the operational-bank reads (``GCL_LATE`` 1,
+       0 at four of them); d = 0,
+       15 to 20 (128 ns), 14 to 20 (129 ns), 16 to 20 (1000 ns), cycle - 1 to - 3, the 27
+       switches at d = 40 to 66 and the traffic phase pass. CPU seconds of these runs
+       (``dv/scripts/run_all.sh`` as ``make test-<name>`` runs it, machine load 5 to 7 on
+       8 cores): 156, 116 and 110; about half of it is the new start after each failing switch.
+     - none
+     - none
    * - credit-based shapers, line bits
      - ``cbs_25g``, ``cbs_10g`` (gateway: four shapers on classes 6, 5, 4, 3 at 8, 12, 16 and
        4 % of the line), ``sensor_cbs_10g`` (sensor port: one shaper on class 0 at 15 %); seed 1

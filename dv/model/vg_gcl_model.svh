@@ -12,9 +12,11 @@
 // the extension. Within a cycle the entries run in order for their intervals; a list shorter
 // than the cycle holds its last gate states to the cycle's end, a longer one is cut at the
 // cycle's end. Before the first schedule is installed the gates are AdminGateStates.
-// build() turns this into a timeline of windows (start, end, gate states, hold); gates_at()
-// and open_span() look the timeline up; the schedule checker and the tests use them to say
-// which frames may go in which window.
+// build() turns this into a timeline of windows (start, end, gate states, hold, entry index;
+// adjacent windows with the same gate states and hold are merged unless merge is 0, which
+// keeps one window per entry for a test of the entry index); gates_at() and open_span() look
+// the timeline up; the schedule checker and the tests use them to say which frames may go in
+// which window.
 // Credit-based shaper: hi_credit() and lo_credit() give the credit bounds of 802.1Q Annex L;
 // the shaper tests derive their bandwidth and burst bounds from them (doc/testplan.rst).
 class vg_gcl_model;
@@ -51,6 +53,7 @@ class vg_gcl_model;
   longint   sched_ext[$];
   longint   sched_change[$];
   win_t     tl[$];
+  bit       merge = 1'b1;  // merge adjacent windows of the same gates and hold
 
   // Config change time for a request at PTP time now (SetConfigChangeTime).
   function longint change_time(longint now);
@@ -74,7 +77,7 @@ class vg_gcl_model;
   endfunction
 
   // Timeline of windows from t_from to t_to (adjacent windows with the same gates and hold
-  // are merged).
+  // are merged while merge is 1).
   function void build(longint t_from, longint t_to);
     longint s;
     bit     hold = 1'b0;
@@ -123,7 +126,8 @@ class vg_gcl_model;
   function void add_win(longint t0, longint t1, bit [7:0] gates, bit hold, int entry, int sched);
     win_t w;
     if (t1 <= t0) return;
-    if (tl.size() > 0 && tl[$].t1 == t0 && tl[$].gates == gates && tl[$].hold == hold) begin
+    if (merge && tl.size() > 0 && tl[$].t1 == t0 && tl[$].gates == gates && tl[$].hold == hold)
+    begin
       tl[$].t1 = t1;
       return;
     end
