@@ -3355,12 +3355,76 @@ with the resolved fates, and interrupt causes 23 and 24 with the model's events.
        pending flags clear, the administrative state open), ``PSG_OPER_*`` zero, ``PSG_CTRL``
        and ``PSG_ADMIN_*`` kept, and ten frames of the stream, half in the old list's closed
        intervals, all pass.
+   * - ``psfp_gate_switch_early_25g``, ``psfp_sensor_gate_switch_early_10g`` (seed 1 each)
+     - Stream gate list switches with ConfigChangeTime = a cycle start of the running list + d,
+       d = 0 to 20 ns in 1 ns steps and 1, 2, 7 and 20 ns before a cycle end; the base time at
+       least the page's lead (8,192 ns) plus 400 ns after the request, so ConfigChangeTime =
+       base time (read back). Gates 0 and 1 each alternate between two lists of entries of 256
+       to 271 ns (the page's shortest interval is 256 ns), open and closed, with and without
+       IPV, cycle time the sum of the intervals: on the gateway gate 0 with 8 entries (cycles
+       2,088 and 2,087 ns) and gate 1 with 16 (``PSFP_GCL_ENTRIES``, 4,175 ns), on the sensor
+       port both gates with 8; both started from idle with a base time 12 us ahead. Each
+       ``PSG_CTRL`` request is aimed at 0 to 12 ns after an entry start of the running list
+       (the phase steps through the sweep). Checks: every ``PSG_STATUS`` reading (both gates in
+       turn, one read per 51 to 56 ns, and timed reads just past each tolerance after a
+       ConfigChangeTime) against the model's timeline at the cycle of its register request
+       (probe): RUNNING and OPER_VALID set, CFG_CHANGE_ERR and the closed states clear, OPEN =
+       STATE, CONFIG_PENDING set until the ConfigChangeTime and clear from the ConfigChangeTime
+       + the prefetch time + 4 cycles on, entry index, STATE and IPV of an interval of the model
+       from 3 cycles early to 4 cycles late, and after an interval that a cut makes shorter than
+       the prefetch time (gateway 43 core cycles, sensor port 13) also that much later (unit
+       page, "Timing of the prefetch"); ``PSG_OPER_*`` and the operational bank
+       (``PSG_ENT_RD`` BANK 1) after each switch; four frames per gate and switch in the middles
+       of entries of the new list's first cycle against the model (passed or discarded, class
+       by the IPV); counters, cause 24. The register map defines no lateness counter for the
+       stream gates; CFG_CHANGE_ERR is the error flag checked. A change whose CONFIG_PENDING
+       reads clear before its ConfigChangeTime is reported with its request's phase, withdrawn
+       from the model (which then follows the list the unit runs), and its step is run once
+       more with the requests at 10 ns; a d and gate without a switch taken at its time fails
+       the run. On commit ``21e6c84`` with these tests added (seed 1, ``VG_COVERAGE=0``) both
+       fail. ``make test-psfp_gate_switch_early_25g`` (61 CPU seconds): of 66 config changes
+       10 ended before their ConfigChangeTime: ``CONFIG_PENDING`` read clear within 300 ns of
+       the request while CCT_VALID was set and ``PSG_CCT_*`` held the new ConfigChangeTime. Of
+       these, 8 had their request 2 to 5 ns after an entry start of the running list; the old
+       list ran on (``PSG_OPER_*`` and the operational bank unchanged, no switch at the
+       ConfigChangeTime). The other 2 were the run-again changes of such a step, 11 ns after an
+       entry start: they took effect at once (``PSG_OPER_BASE_NS`` = their ConfigChangeTime,
+       about 9 us ahead, the operational bank their list) with the old list's timing, so 394 of the
+       8,822 readings differ from the model from then until the gate's next switch, and 5
+       frames of those windows (then the counters and the order of the later frames). No change
+       taken at its time had its request at 3 or 4 ns; 2 and 5 ns occur in both groups. d 1 on
+       gate 0 and d 12 on gate 1 had no switch taken. The 54 sweep switches taken at their time
+       (and both starts) passed every reading check: the new list ran through all its entries,
+       nothing stayed pending, CFG_CHANGE_ERR stayed 0. For d of 1 to 12 the old list was still
+       read 8 to 16 ns after the ConfigChangeTime in all switches but one (within the
+       tolerance), the new one from the next reading, about 62 ns after; for d = 0 and before a
+       cycle end no reading after the ConfigChangeTime showed the old list, for d of 13 to 20
+       two readings did (11 and 8 ns after).
+       ``make test-psfp_sensor_gate_switch_early_10g`` (35 CPU seconds): of 72 changes 15 ended
+       early, 10 with their request 2 to 4 ns after an entry start and 5 run-again changes (11
+       or 12 ns) that took effect at once (all differing readings, 809, after those five); d 1,
+       6, 16 and 20 ns before a cycle end on gate 0 and d 20 on gate 1 had no switch taken; the
+       55 sweep switches taken at their time passed every reading check, with no old-list
+       reading after a ConfigChangeTime. A switch in the first 20 ns of a cycle that stops the
+       schedule or leaves a change pending was not seen on either configuration. Against
+       deliberately wrong expectations in a copy of the gateway test (not kept; its bench run
+       directly on seed 1, not a make target): the model's new lists holding their last entry
+       after one cycle, 5,149 of 7,564 readings differed; the first entry of each new list 40
+       ns longer in the model, 521 of 6,961; both at every d on both gates.
+       Weaknesses: between the timed reads a lateness shows only at the next read (51 to 56 ns
+       later); on the sensor port the reading at ConfigChangeTime + 13 ns is left out for d of 1
+       to 20 ns (the prefetch time, 34 ns, is shorter than one read), so a lateness of up to 47
+       ns is not seen there; the request's phase is aimed from the model's timeline and the
+       measured write latency (off by up to 5 ns); frames are placed at least 128 ns from an
+       entry edge and not in the new list's first entry, so they check the gate state only
+       coarsely; one seed, no other traffic.
 
 Not checked: the preemptable context (no test sends preemptable frames), frames abandoned by a
 ``sof`` without ``eof``, a time step with a list running, the restart of a list by
 ``GATE_ENABLE`` rising, ``CFG_LOCK`` on the psfp window, ``PSG_ENT_RD`` read-back of the
-lists, the clear-on-read and snapshot of window 0xD000, clock gating of RXCLS_CORE with a list
-running (``psf_wake``).
+administrative lists (the operational bank is read back by the two switch tests above), the
+clear-on-read and snapshot of window 0xD000, clock gating of RXCLS_CORE with a list running
+(``psf_wake``).
 
 Deliberate test bugs of the top-level tests
 -------------------------------------------

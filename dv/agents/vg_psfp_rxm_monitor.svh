@@ -5,7 +5,9 @@
 // is handed on (mailbox out) lag cycles after its last word, with the PTP time of every cycle
 // from its first word to then, so that the test can take the decision times the unit page
 // defines (a fixed number of cycles after a word). Register writes to the psfp window are
-// kept with their cycle and PTP time (writes[]), for the commit times of table entries.
+// kept with their cycle and PTP time (writes[]), for the commit times of table entries; while
+// keep_reads is set, register reads of the window too (reads[], the test empties it), for the
+// time at which a status read sampled the unit.
 class vg_psfp_rxm_monitor;
   typedef struct {
     byte unsigned data[];
@@ -34,6 +36,8 @@ class vg_psfp_rxm_monitor;
   longint cyc = 0;
   longint t_of_cyc[longint];  // PTP time by cycle, kept for the frames in flight
   wr_t writes[$];
+  wr_t reads[$];
+  bit keep_reads = 1'b0;
   int frames = 0;
   bit stopped = 1'b0;  // while set (a reset of the datapath) words are ignored
   byte unsigned acc[2][$];
@@ -74,6 +78,14 @@ class vg_psfp_rxm_monitor;
         w.addr = vif.rb_addr;
         w.data = vif.rb_wdata;
         writes.push_back(w);
+      end
+      if (keep_reads && vif.rb_req === 1'b1 && vif.rb_wr === 1'b0) begin
+        wr_t r;
+        r.cyc = cyc;
+        r.t = t_of_cyc[cyc];
+        r.addr = vif.rb_addr;
+        r.data = 32'h0;
+        reads.push_back(r);
       end
       if (stopped) begin
         in_frame[0] = 1'b0;

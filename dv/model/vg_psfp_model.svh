@@ -64,7 +64,8 @@ class vg_psfp_model;
   } gce_t;
 
   // One interval of a gate's timeline: [t0, t1) with the entry's values; tag counts the
-  // interval by its start time (the unit page's ga_intv changes at every entry change).
+  // interval by its start time (the unit page's ga_intv changes at every entry change); idx is
+  // the entry's index in its list (PSG_STATUS current entry index), -1 for the admin state.
   typedef struct {
     longint   t0;
     longint   t1;
@@ -73,6 +74,7 @@ class vg_psfp_model;
     bit [2:0] ipv;
     longint   octet_max;
     longint   tag;
+    int       idx;
   } gwin_t;
 
   typedef struct {
@@ -362,9 +364,20 @@ class vg_psfp_model;
     gtl[g].delete();
   endfunction
 
+  // Withdraws the last config change of gate g: a test that has found (and reported) that the
+  // unit did not take a change follows the unit's list from there on.
+  function void cancel_last_change(int g);
+    if (oper_change[g].size() == 0) return;
+    void'(oper_list[g].pop_back());
+    void'(oper_cycle[g].pop_back());
+    void'(oper_ext[g].pop_back());
+    void'(oper_change[g].pop_back());
+    gtl[g].delete();
+  endfunction
+
   // ---------------------------------------------------------------- gate timeline
   function void add_gwin(int g, longint t0, longint t1, bit open, bit ipv_valid, bit [2:0] ipv,
-                         longint octet_max);
+                         longint octet_max, int idx = -1);
     gwin_t w;
     if (t1 <= t0) return;
     w.t0 = t0;
@@ -374,6 +387,7 @@ class vg_psfp_model;
     w.ipv = ipv;
     w.octet_max = octet_max;
     w.tag = t0;
+    w.idx = idx;
     gtl[g].push_back(w);
   endfunction
 
@@ -415,7 +429,7 @@ class vg_psfp_model;
           longint t_end = t + ce.interval;
           if (t >= cut) break;
           if (t_end > cut || e == oper_list[g][k].size() - 1) t_end = cut;
-          add_gwin(g, t, t_end, ce.open, ce.ipv_valid, ce.ipv, ce.octet_max);
+          add_gwin(g, t, t_end, ce.open, ce.ipv_valid, ce.ipv, ce.octet_max, e);
           t = t_end;
         end
         // An extended last cycle holds the values in effect at its cycle time.

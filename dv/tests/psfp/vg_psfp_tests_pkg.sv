@@ -28,18 +28,20 @@ package vg_top_tests_pkg;
   `include "vg_psfp_test_rewrite.svh"
   `include "vg_psfp_test_reset.svh"
   `include "vg_psfp_test_gate_reset.svh"
+  `include "vg_psfp_test_gate_switch.svh"
 
   function automatic vg_test_base make_test(string name, vg_env env);
-    vg_psfp_test_sid        t_sid;
-    vg_psfp_test_gate       t_gate;
-    vg_psfp_test_ipv        t_ipv;
-    vg_psfp_test_sdu        t_sdu;
-    vg_psfp_test_meter      t_meter;
-    vg_psfp_test_meter_rate t_rate;
-    vg_psfp_test_linerate   t_line;
-    vg_psfp_test_rewrite    t_rw;
-    vg_psfp_test_reset      t_rst;
-    vg_psfp_test_gate_reset t_grst;
+    vg_psfp_test_sid         t_sid;
+    vg_psfp_test_gate        t_gate;
+    vg_psfp_test_ipv         t_ipv;
+    vg_psfp_test_sdu         t_sdu;
+    vg_psfp_test_meter       t_meter;
+    vg_psfp_test_meter_rate  t_rate;
+    vg_psfp_test_linerate    t_line;
+    vg_psfp_test_rewrite     t_rw;
+    vg_psfp_test_reset       t_rst;
+    vg_psfp_test_gate_reset  t_grst;
+    vg_psfp_test_gate_switch t_gsw;
     if (name inside {"psfp_sid_25g", "psfp_sensor_sid_10g"}) begin
       t_sid = new(name, env);
       return t_sid;
@@ -79,6 +81,10 @@ package vg_top_tests_pkg;
     if (name inside {"psfp_gate_reset_25g", "psfp_sensor_gate_reset_10g"}) begin
       t_grst = new(name, env);
       return t_grst;
+    end
+    if (name inside {"psfp_gate_switch_early_25g", "psfp_sensor_gate_switch_early_10g"}) begin
+      t_gsw = new(name, env);
+      return t_gsw;
     end
     return null;
   endfunction
