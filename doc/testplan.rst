@@ -1597,7 +1597,9 @@ pipeline on top.
        starts against the clock edges. Per switch: ``GCL_CCT_*`` against the model;
        ``GCL_STATUS`` read 3 ns after the ConfigChangeTime and in the next seven cycles of the
        new list (16 to 23 ns and 64 ns into the cycle, timed by the read's request on the
-       register bus): its entry index one of the entries that the model (``vg_gcl_model``, one
+       register bus; after the operational-bank accesses, which hold the register bus for
+       about 350 ns, the eight reads start in the first cycle of the new list whose first read
+       time is still ahead): its entry index one of the entries that the model (``vg_gcl_model``, one
        window per entry) has in effect from 12 ns before to 4 ns after the read, at least two
        reads where the model excludes the last entry, at least two distinct indices, RUNNING
        and OPER_VALID set and CONFIG_PENDING clear from 16 ns after the ConfigChangeTime;
@@ -1630,6 +1632,13 @@ pipeline on top.
        switches at d = 40 to 66 and the traffic phase pass. CPU seconds of these runs
        (``dv/scripts/run_all.sh`` as ``make test-<name>`` runs it, machine load 5 to 7 on
        8 cores): 156, 116 and 110; about half of it is the new start after each failing switch.
+       On commit ``7f6cdc2`` (this tree's selector mends; ``VG_COVERAGE=0``)
+       ``gcl_switch_early_25g`` and ``gcl_switch_early_10g`` pass (105 and 77 s);
+       ``sensor_gcl_switch_early_10g`` failed at one of the 27 operational-bank points with
+       every read's entry index inside the model's and ``GCL_LATE`` 0: the first four reads
+       came after their times, behind the bus accesses, and fell in the last entry (a fault of
+       the test's read timing, mended by the start cycle of the reads above); with it the test
+       passes (68 s).
      - none
      - none
    * - credit-based shapers, line bits

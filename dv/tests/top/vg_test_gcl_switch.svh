@@ -199,14 +199,18 @@ class vg_test_gcl_switch extends vg_test_gcl;
     if (cct != base) fail($sformatf("%s: model ConfigChangeTime %0d, base %0d", what, cct, base));
     gcl.build(run_cct, cct + 10 * cyc + 2000);
     if (acc_on) oper_bank_reads(cct - d + acc_ph, run_l, l, what);
-    // Reads: 3 ns after the switch, then once per new cycle at 16..23 ns and 64 ns.
+    // Reads: 3 ns after the switch, then once per new cycle at 16..23 ns and 64 ns. The
+    // operational-bank accesses hold the register bus for several cycles of the new list: the
+    // reads then start in the first new cycle whose first read time is still ahead (c0).
     begin
       longint ph[8] = '{3, 16, 19, 22, 17, 20, 23, 64};
+      longint c0 = 0;
+      while (cct + c0 * cyc + ph[0] < now_ns() + rd_delay + 10) c0++;
       for (int i = 0; i < 8; i++) begin
         bit    ok;
         bit    last_seen;
         string exp;
-        status_at(cct + i * cyc + ph[i], st[i], ts[i]);
+        status_at(cct + (c0 + i) * cyc + ph[i], st[i], ts[i]);
         index_check(ts[i], int'(st[i][23:16]), l.size() - 1, ok, last_seen, exp);
         rds = {rds, $sformatf(" 0x%05x@%0d", st[i][23:0], ts[i] - cct)};
         if (!ok) n_idx_bad++;
