@@ -230,7 +230,10 @@ States ``CFG_IDLE``, ``CFG_PASS`` (end-offset pass and resolution), ``CFG_PENDIN
 * At the switch (the cycle boundary at ConfigChangeTime, below) the operational copies take the
   administrative values (list length, effective length, base time, cycle time, cycle time
   extension), ``oper_bank`` toggles, ConfigPending and ``CCT_VALID`` clear, ``OPER_VALID``
-  is set and ``tsel_irq_ev[0]`` pulses.
+  is set and ``tsel_irq_ev[0]`` pulses. A time step (``tsu_time_step``, registered) in the
+  cycle of that boundary comes first: the switch is not taken (nothing of the above changes),
+  the change stays pending and is resolved again, and the cycle timer stops the old list, as for
+  any step while ConfigPending (section "Cycle timer", "Starts").
 * ``GATE_ENABLE`` written 0 stops the schedule (gate states = ``ADMIN_GATES``, hold request off)
   and cancels a pending change.
 
@@ -306,7 +309,9 @@ ConfigChangeTime with ``nxt_cfg_q``; gate states are ``ADMIN_GATES`` until then.
 cycle start is resolved from the operational base time and cycle time as above (at least
 ``VG_TSEL_LEAD_NS`` ahead) and gate states are ``ADMIN_GATES`` until it. On
 ``tsu_time_step`` with a change pending, the change is resolved again from the administrative
-base time and the old list stops (gate states ``ADMIN_GATES``) until the new one starts.
+base time and the old list stops (gate states ``ADMIN_GATES``) until the new one starts; this
+holds for a step in the cycle of the switch boundary too, which then does not switch (list
+config above).
 
 Compare stage: from ``time_q`` and the start registers, registered every cycle:
 ``e_cur_q = time_q - s_cur_q``, ``e_nxt_q = time_q - s_nxt_q``, ``to_nxt_q = s_nxt_q - time_q``,

@@ -6,7 +6,8 @@
 // time) and the resolution of ConfigChangeTime (vg_gcl_resolve). cct_valid when both are done.
 // At the switch (sw_cfg from the cycle timer) the operational copies take the captured values,
 // the banks swap roles and ConfigPending clears. GATE_ENABLE low cancels a pending change; a
-// time step while pending resolves ConfigChangeTime again. The pass also summarizes per class
+// time step while pending resolves ConfigChangeTime again, also in the cycle of the switch,
+// which it then does not take (the cycle timer stops the old list). The pass summarizes per class
 // where the list closes the gate (open in every entry, end of the last and start of the first
 // closed entry; no Set-And-Hold-MAC entry, start of the last and of the first one) for the guard
 // band; the summary is swapped in with the other copies. Resets: the bank roles (oper_bank) on
@@ -99,6 +100,11 @@ module vg_tsel_gcl_cfg #(
 
   wire        accept = cfg_change && !pending;
   wire        cancel = !gate_en && pending;
+  // A time step in the cycle of the switch boundary wins: the change stays pending and is
+  // resolved again, as the cycle timer stops the old list for a step while pending (step_pend
+  // there has priority over the boundary); a switch taken here would leave neither side to
+  // start the schedule again.
+  wire        sw_take = sw_cfg && !time_step;
 
   reg  [ 8:0] pend_len;
   reg  [47:0] pend_base_sec;
@@ -134,7 +140,7 @@ module vg_tsel_gcl_cfg #(
       p_st_q <= P_IDLE;
     end else if (accept) begin
       p_st_q <= P_RD;
-    end else if (cancel || sw_cfg) begin
+    end else if (cancel || sw_take) begin
       p_st_q <= P_IDLE;
     end else begin
       case (p_st_q)
@@ -252,7 +258,7 @@ module vg_tsel_gcl_cfg #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       res_ok_q <= 1'b0;
-    end else if (res_start || cancel || sw_cfg) begin
+    end else if (res_start || cancel || sw_take) begin
       res_ok_q <= 1'b0;
     end else if (res_done && pending) begin
       res_ok_q <= 1'b1;
@@ -266,7 +272,7 @@ module vg_tsel_gcl_cfg #(
     end else if (accept) begin
       pending   <= 1'b1;
       cct_valid <= 1'b0;
-    end else if (cancel || sw_cfg) begin
+    end else if (cancel || sw_take) begin
       pending   <= 1'b0;
       cct_valid <= 1'b0;
     end else begin
@@ -280,7 +286,7 @@ module vg_tsel_gcl_cfg #(
       ev_done <= 1'b0;
     end else begin
       ev_err  <= res_done && pending && res_past && running;
-      ev_done <= sw_cfg && pending;
+      ev_done <= sw_take && pending;
     end
   end
 
@@ -294,7 +300,7 @@ module vg_tsel_gcl_cfg #(
   always @(posedge clk or negedge reg_rst_n) begin
     if (!reg_rst_n) begin
       oper_bank <= 1'b0;
-    end else if (sw_cfg && pending) begin
+    end else if (sw_take && pending) begin
       oper_bank <= !oper_bank;
     end
   end
@@ -310,7 +316,7 @@ module vg_tsel_gcl_cfg #(
       oper_ext      <= 30'd0;
       oper_open_all <= {NC{1'b0}};
       oper_no_hold  <= 1'b0;
-    end else if (sw_cfg && pending) begin
+    end else if (sw_take && pending) begin
       oper_valid    <= 1'b1;
       oper_len      <= pend_len;
       oper_lenx     <= pend_lenx;
@@ -326,7 +332,7 @@ module vg_tsel_gcl_cfg #(
   // Datapath copies of the summary, without reset: the guard band reads them only while the
   // schedule runs, which is after the switch that loads them.
   always @(posedge clk) begin
-    if (sw_cfg && pending) begin
+    if (sw_take && pending) begin
       oper_last_close  <= pend_last_close;
       oper_first_close <= pend_first_close;
       oper_last_hold   <= pend_last_hold;
