@@ -225,7 +225,11 @@ States ``CFG_IDLE``, ``CFG_PASS`` (end-offset pass and resolution), ``CFG_PENDIN
   the prefetch of the new list), ConfigChangeTime = ``ADMIN_BASE`` when ``ADMIN_BASE >= N``,
   else the first ``ADMIN_BASE + k * ADMIN_CYCLE_TIME`` at or after ``N``. ConfigChangeError is
   counted, and ``tsel_irq_ev[1]`` pulses, when ``ADMIN_BASE`` is before the time of the request
-  while the operational schedule is running (the standard's condition).
+  while the operational schedule is running (the standard's condition), both taken in the
+  request's cycle: the count comes two cycles after the request (from the resolver's past flag,
+  loaded at the request), whatever happens during the resolution. A time step, or the first
+  start of a restarted schedule, within the resolution does not change it, and the resolution
+  again after a time step (below) counts nothing.
 * ``CCT_VALID`` is set when both are done; the cycle timer then places the switch.
 * At the switch (the cycle boundary at ConfigChangeTime, below) the operational copies take the
   administrative values (list length, effective length, base time, cycle time, cycle time

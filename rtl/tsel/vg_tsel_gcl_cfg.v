@@ -14,8 +14,8 @@
 // the register reset, as the banks and the administrative registers are kept over a soft
 // reset; everything else on the datapath reset.
 // Latency: pass four cycles per entry plus port waits; resolution up to 117 cycles.
-// Events: ev_err (ConfigChangeError: base in the past while running), ev_done (switch), one
-// cycle each. Handshakes: pass_req held until pass_gnt.
+// Events: ev_err (ConfigChangeError: base before the request while running, two cycles after
+// the request), ev_done (switch), one cycle each. Handshakes: pass_req held until pass_gnt.
 module vg_tsel_gcl_cfg #(
   parameter integer NUM_CLASSES = 8,
   parameter integer GCL_ENTRIES = 256
@@ -280,13 +280,21 @@ module vg_tsel_gcl_cfg #(
     end
   end
 
+  // ConfigChangeError is decided by the request: the schedule running in its cycle, and the
+  // resolver's past flag (the base before the request's time), loaded at the request and read
+  // in the next cycle. A resolution again after a time step is no new request and counts
+  // nothing; a step or a first start during the resolution does not change the count.
+  reg err_chk_q;  // request taken while the schedule ran
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_err  <= 1'b0;
-      ev_done <= 1'b0;
+      err_chk_q <= 1'b0;
+      ev_err    <= 1'b0;
+      ev_done   <= 1'b0;
     end else begin
-      ev_err  <= res_done && pending && res_past && running;
-      ev_done <= sw_take && pending;
+      err_chk_q <= accept && running;
+      ev_err    <= err_chk_q && res_past;
+      ev_done   <= sw_take && pending;
     end
   end
 
