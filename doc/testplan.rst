@@ -1767,6 +1767,45 @@ killed by ``sensor_gcl_sched_10g`` as in the table; ``vg_tsel_grant`` (task ``nc
 pass. None of these tests places a ConfigChangeTime within the first cycles of a running
 cycle; the switch at such times is not covered by a kept test on this commit.
 
+Runs on commit ``e364c4d`` (the selector's list config: a time step in the cycle of the switch
+boundary keeps the change pending and resolves it again; ConfigChangeError decided by the
+request): ``VG_COVERAGE=0 make test-<name>`` on every registered seed of ``gcl_sched_25g``,
+``gcl_preempt_25g``, ``gcl_bank_soft_rst_25g``, ``reset_values``, ``sensor_gcl_sched_10g`` and
+``sensor_gcl_bank_soft_rst_10g``: 14 passed, 0 failed; ``make lint`` passes. ``make test``,
+``make elab``, coverage, mutants and the proofs were not run on it. Neither case has a kept
+test. A probe outside the repository, not part of the tests (``vg_tsel_gcl`` alone in
+Verilator, both configurations, lists A and B of 8 and, on the gateway, 12 entries of 3 to
+6 ns, cycle 128 ns, B switched in at a cycle start of A plus d; gate states and entry index
+compared in every core cycle with a schedule computed in the probe from the programmed lists):
+
+* time step of +3000 or -7000 ns at -10 to +10 core cycles around the switch (d = 1, 13,
+  64 ns): on ``79f662f`` 6 of 126 runs (sensor port) and 12 of 252 (gateway), those with the
+  registered step in the cycle of the switch boundary, left the schedule stopped for good
+  (``RUNNING`` 0, ``CONFIG_PENDING`` 0, ``ADMIN_GATES``); on ``e364c4d`` none, at six phases
+  of the time bus against the cycle starts;
+* base of B in the past: ConfigChange at -135 to +5 core cycles around the first cycle start
+  of A restarted by ``GATE_ENABLE``: on ``0a36139`` 117 of 141 (sensor port) and 234 of 282
+  (gateway) counted ``GCL_CFG_CHANGE_ERR`` with ``RUNNING`` 0 at the request; a time step
+  at -10 to +10 cycles around a request made while A ran: 0 of 24 and 0 of 48 counted; on
+  ``e364c4d`` every count follows the rule (also with the step at -10 to +130 cycles: 264 and
+  528 counted, none wrongly);
+* no failure on either commit, besides the one below, for: the ConfigChange at -10 to +60
+  cycles around a cycle start of A (base ahead and in the past, d = 1, 13, 16, 64), d = 0 to
+  20 ns, a second ConfigChange at -10 to +10 cycles around the switch (refused up to and in
+  the switch cycle, taken from the next), ``GATE_ENABLE`` 0 or a datapath reset at -10 to +10
+  cycles around the switch, ``GATE_ENABLE`` 0 or 1 followed by a ConfigChange 1 to 12 and 100
+  to 135 cycles later, a read of either bank at -10 to +10 cycles around the request and the
+  switch, a list write posted 1 to 10 cycles before the request (the pass reads the written
+  entry), and a time step at -10 to +10 cycles around a cycle start with nothing pending;
+  ``GCL_LATE`` 0 in every run. The one exception on ``79f662f``: a ConfigChange one cycle
+  after ``GATE_ENABLE`` 0 (``RUNNING`` still 1, base in the past) was not counted, the same
+  cause as above (1 of 48 runs, sensor port; 2 of 96, gateway); register accesses are further
+  apart than that.
+
+Left as it is: when one time sample reaches both the start of the cut cycle and the switch
+(d = 1 ns; d = 2 ns at some phases), the new list's first entry takes effect one core cycle
+late (selector page, "Cycle timer"), in every sweep with such a d, before and after.
+
 Power
 -----
 

@@ -295,7 +295,9 @@ valid at once, and no job runs. A cycle that
 the change cuts short (ConfigChangeTime 1 ns or more after its start, any length below a
 job's) therefore has its end, the switch, in ``s_nxt_q`` and the start after the switch in
 ``s_nxt2_q`` from its first cycle: two boundaries in consecutive core cycles are taken in
-order. No job starts in a boundary cycle (its base is the register that the boundary moves;
+order. When one time sample reaches both (a cut cycle shorter than the step of the time bus,
+2 or 3 ns), the second, the switch, is taken one core cycle after the first, so the new list's
+first entry takes effect one core cycle late (``GCL_LATE`` does not count it). No job starts in a boundary cycle (its base is the register that the boundary moves;
 the request waits a cycle). When ``CCT_VALID`` rises while the schedule runs, ``s_nxt_q`` is
 recomputed from ``s_cur_q`` and then ``s_nxt2_q``; ``s_nxt2_q`` counts as stale from the rise
 until that second job ends. If a boundary is crossed during the first job the job is repeated
