@@ -225,12 +225,19 @@ States ``CFG_IDLE``, ``CFG_PASS`` (end-offset pass and resolution), ``CFG_PENDIN
   the prefetch of the new list), ConfigChangeTime = ``ADMIN_BASE`` when ``ADMIN_BASE >= N``,
   else the first ``ADMIN_BASE + k * ADMIN_CYCLE_TIME`` at or after ``N``. ConfigChangeError is
   counted, and ``tsel_irq_ev[1]`` pulses, when ``ADMIN_BASE`` is before the time of the request
-  while the operational schedule is running (the standard's condition).
+  while the operational schedule is running (the standard's condition), both taken in the
+  request's cycle: the count comes two cycles after the request (from the resolver's past flag,
+  loaded at the request), whatever happens during the resolution. A time step, or the first
+  start of a restarted schedule, within the resolution does not change it, and the resolution
+  again after a time step (below) counts nothing.
 * ``CCT_VALID`` is set when both are done; the cycle timer then places the switch.
 * At the switch (the cycle boundary at ConfigChangeTime, below) the operational copies take the
   administrative values (list length, effective length, base time, cycle time, cycle time
   extension), ``oper_bank`` toggles, ConfigPending and ``CCT_VALID`` clear, ``OPER_VALID``
-  is set and ``tsel_irq_ev[0]`` pulses.
+  is set and ``tsel_irq_ev[0]`` pulses. A time step (``tsu_time_step``, registered) in the
+  cycle of that boundary comes first: the switch is not taken (nothing of the above changes),
+  the change stays pending and is resolved again, and the cycle timer stops the old list, as for
+  any step while ConfigPending (section "Cycle timer", "Starts").
 * ``GATE_ENABLE`` written 0 stops the schedule (gate states = ``ADMIN_GATES``, hold request off)
   and cancels a pending change.
 
@@ -288,7 +295,9 @@ valid at once, and no job runs. A cycle that
 the change cuts short (ConfigChangeTime 1 ns or more after its start, any length below a
 job's) therefore has its end, the switch, in ``s_nxt_q`` and the start after the switch in
 ``s_nxt2_q`` from its first cycle: two boundaries in consecutive core cycles are taken in
-order. No job starts in a boundary cycle (its base is the register that the boundary moves;
+order. When one time sample reaches both (a cut cycle shorter than the step of the time bus,
+2 or 3 ns), the second, the switch, is taken one core cycle after the first, so the new list's
+first entry takes effect one core cycle late (``GCL_LATE`` does not count it). No job starts in a boundary cycle (its base is the register that the boundary moves;
 the request waits a cycle). When ``CCT_VALID`` rises while the schedule runs, ``s_nxt_q`` is
 recomputed from ``s_cur_q`` and then ``s_nxt2_q``; ``s_nxt2_q`` counts as stale from the rise
 until that second job ends. If a boundary is crossed during the first job the job is repeated
@@ -306,7 +315,9 @@ ConfigChangeTime with ``nxt_cfg_q``; gate states are ``ADMIN_GATES`` until then.
 cycle start is resolved from the operational base time and cycle time as above (at least
 ``VG_TSEL_LEAD_NS`` ahead) and gate states are ``ADMIN_GATES`` until it. On
 ``tsu_time_step`` with a change pending, the change is resolved again from the administrative
-base time and the old list stops (gate states ``ADMIN_GATES``) until the new one starts.
+base time and the old list stops (gate states ``ADMIN_GATES``) until the new one starts; this
+holds for a step in the cycle of the switch boundary too, which then does not switch (list
+config above).
 
 Compare stage: from ``time_q`` and the start registers, registered every cycle:
 ``e_cur_q = time_q - s_cur_q``, ``e_nxt_q = time_q - s_nxt_q``, ``to_nxt_q = s_nxt_q - time_q``,

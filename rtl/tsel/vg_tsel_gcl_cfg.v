@@ -6,15 +6,16 @@
 // time) and the resolution of ConfigChangeTime (vg_gcl_resolve). cct_valid when both are done.
 // At the switch (sw_cfg from the cycle timer) the operational copies take the captured values,
 // the banks swap roles and ConfigPending clears. GATE_ENABLE low cancels a pending change; a
-// time step while pending resolves ConfigChangeTime again. The pass also summarizes per class
+// time step while pending resolves ConfigChangeTime again, also in the cycle of the switch,
+// which it then does not take (the cycle timer stops the old list). The pass summarizes per class
 // where the list closes the gate (open in every entry, end of the last and start of the first
 // closed entry; no Set-And-Hold-MAC entry, start of the last and of the first one) for the guard
 // band; the summary is swapped in with the other copies. Resets: the bank roles (oper_bank) on
 // the register reset, as the banks and the administrative registers are kept over a soft
 // reset; everything else on the datapath reset.
 // Latency: pass four cycles per entry plus port waits; resolution up to 117 cycles.
-// Events: ev_err (ConfigChangeError: base in the past while running), ev_done (switch), one
-// cycle each. Handshakes: pass_req held until pass_gnt.
+// Events: ev_err (ConfigChangeError: base before the request while running, two cycles after
+// the request), ev_done (switch), one cycle each. Handshakes: pass_req held until pass_gnt.
 module vg_tsel_gcl_cfg #(
   parameter integer NUM_CLASSES = 8,
   parameter integer GCL_ENTRIES = 256
@@ -99,6 +100,11 @@ module vg_tsel_gcl_cfg #(
 
   wire        accept = cfg_change && !pending;
   wire        cancel = !gate_en && pending;
+  // A time step in the cycle of the switch boundary wins: the change stays pending and is
+  // resolved again, as the cycle timer stops the old list for a step while pending (step_pend
+  // there has priority over the boundary); a switch taken here would leave neither side to
+  // start the schedule again.
+  wire        sw_take = sw_cfg && !time_step;
 
   reg  [ 8:0] pend_len;
   reg  [47:0] pend_base_sec;
@@ -134,7 +140,7 @@ module vg_tsel_gcl_cfg #(
       p_st_q <= P_IDLE;
     end else if (accept) begin
       p_st_q <= P_RD;
-    end else if (cancel || sw_cfg) begin
+    end else if (cancel || sw_take) begin
       p_st_q <= P_IDLE;
     end else begin
       case (p_st_q)
@@ -252,7 +258,7 @@ module vg_tsel_gcl_cfg #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       res_ok_q <= 1'b0;
-    end else if (res_start || cancel || sw_cfg) begin
+    end else if (res_start || cancel || sw_take) begin
       res_ok_q <= 1'b0;
     end else if (res_done && pending) begin
       res_ok_q <= 1'b1;
@@ -266,7 +272,7 @@ module vg_tsel_gcl_cfg #(
     end else if (accept) begin
       pending   <= 1'b1;
       cct_valid <= 1'b0;
-    end else if (cancel || sw_cfg) begin
+    end else if (cancel || sw_take) begin
       pending   <= 1'b0;
       cct_valid <= 1'b0;
     end else begin
@@ -274,13 +280,21 @@ module vg_tsel_gcl_cfg #(
     end
   end
 
+  // ConfigChangeError is decided by the request: the schedule running in its cycle, and the
+  // resolver's past flag (the base before the request's time), loaded at the request and read
+  // in the next cycle. A resolution again after a time step is no new request and counts
+  // nothing; a step or a first start during the resolution does not change the count.
+  reg err_chk_q;  // request taken while the schedule ran
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ev_err  <= 1'b0;
-      ev_done <= 1'b0;
+      err_chk_q <= 1'b0;
+      ev_err    <= 1'b0;
+      ev_done   <= 1'b0;
     end else begin
-      ev_err  <= res_done && pending && res_past && running;
-      ev_done <= sw_cfg && pending;
+      err_chk_q <= accept && running;
+      ev_err    <= err_chk_q && res_past;
+      ev_done   <= sw_take && pending;
     end
   end
 
@@ -294,7 +308,7 @@ module vg_tsel_gcl_cfg #(
   always @(posedge clk or negedge reg_rst_n) begin
     if (!reg_rst_n) begin
       oper_bank <= 1'b0;
-    end else if (sw_cfg && pending) begin
+    end else if (sw_take && pending) begin
       oper_bank <= !oper_bank;
     end
   end
@@ -310,7 +324,7 @@ module vg_tsel_gcl_cfg #(
       oper_ext      <= 30'd0;
       oper_open_all <= {NC{1'b0}};
       oper_no_hold  <= 1'b0;
-    end else if (sw_cfg && pending) begin
+    end else if (sw_take && pending) begin
       oper_valid    <= 1'b1;
       oper_len      <= pend_len;
       oper_lenx     <= pend_lenx;
@@ -326,7 +340,7 @@ module vg_tsel_gcl_cfg #(
   // Datapath copies of the summary, without reset: the guard band reads them only while the
   // schedule runs, which is after the switch that loads them.
   always @(posedge clk) begin
-    if (sw_cfg && pending) begin
+    if (sw_take && pending) begin
       oper_last_close  <= pend_last_close;
       oper_first_close <= pend_first_close;
       oper_last_hold   <= pend_last_hold;
