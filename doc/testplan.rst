@@ -3550,8 +3550,8 @@ administrative lists (the operational bank is read back by the two switch tests 
 clear-on-read and snapshot of window 0xD000, clock gating of RXCLS_CORE with a list running
 (``psf_wake``) and a list switch whose ConfigChangeTime falls less than the prefetch time after
 a cycle start that cut the last entry to less than the prefetch time (psfp unit page, "Stream
-gates", "Cycle-start entry"; the switch tests' cycles are the sums of their intervals, so no
-entry is cut by the cycle time).
+gates", "Second cycle-start entry"; the switch tests' cycles are the sums of their intervals, so
+no entry is cut by the cycle time).
 
 Runs of the tests of this section on commit ``e0a974e`` (the stream gates' cycle-start entry,
 ``vg_psfp_gates_rsv`` and ``vg_psfp_gates_job``): ``VG_COVERAGE=0 make test-<name>`` on every
@@ -3562,6 +3562,15 @@ registered seed of ``psfp_sid_25g``, ``psfp_sensor_sid_10g``, ``psfp_gate_25g``,
 and ``psfp_sensor_gate_reset_10g``: 23 passed, 0 failed; ``psfp_linerate_util`` and
 ``psfp_linerate_decisions`` 1.0000 (``make test-psfp_linerate_25g``). ``make lint`` and
 ``make elab`` pass on the same tree.
+
+Runs on the commit that adds the stream gates' second cycle-start entry (parent ``7f6cdc2``):
+``VG_COVERAGE=0 make test-<name>`` on every registered seed of ``psfp_gate_25g``,
+``psfp_sensor_gate_10g``, ``psfp_gate_reset_25g``, ``psfp_gate_switch_early_25g``,
+``psfp_sensor_gate_switch_early_10g`` and ``psfp_rewrite_25g``: 8 passed, 0 failed. ``make
+lint`` passes on its RTL and unit page (this record was added after that run and checked with
+docutils alone). Not run on it: the other tests of this section and ``make
+elab``; no kept test places two cut entries in a row (the switch tests above cut no entry at
+the cycle time).
 
 Deliberate test bugs of the top-level tests
 -------------------------------------------

@@ -585,8 +585,10 @@ Per gate the engine keeps in flops: the current entry (state, IPV, octet limit, 
 index, start time, end offset within the cycle), the start of the current cycle, one
 prefetched next entry with its absolute start time (and whether it starts a cycle and whether
 that cycle is the switch to the new list), one cycle-start entry (below: entry 0 of a list
-with its start time and whether it is the switch), the interval tag (8 bits, incremented at
-every entry change) and the octets charged in the current interval (28 bits, saturating).
+with its start time and whether it is the switch), one second cycle-start entry (entry 0 of
+the new list, which starts at ConfigChangeTime: a valid flag and the word), the interval tag
+(8 bits, incremented at every entry change) and the octets charged in the current interval
+(28 bits, saturating).
 
 Entry change. Every cycle, for every gate in parallel, the registered time ``time_q`` is
 compared with the start of the prefetched entry (``ge_q``, registered: the compare has a
@@ -613,6 +615,21 @@ usual: the same entry 0 when the current entry ends at that cycle start (it stay
 following entry of the cycle otherwise (that entry 0 then starts at least
 ``VG_PSFP_GCL_MIN_NS`` after the take, later than the job ends).
 
+Second cycle-start entry. Entry 0 of the running list at ``Sn`` may itself be cut, by a
+ConfigChangeTime after ``Sn`` (the change is pending and ``CCT`` is past the limit ``lim`` of
+P1, so ``CCT > Sn``). The job that writes an entry ``i + 1`` with entry 0 of the running list
+at ``Sn`` as the cycle-start entry, while a change is pending with ConfigChangeTime valid,
+therefore also writes entry 0 of the administrative list (the word captured in P2) as the
+second cycle-start entry; its start is the gate's ConfigChangeTime register and it is the
+switch. A take moves the second cycle-start entry into the cycle-start entry in the same edge
+(start ``CCT``, switch) as it moves the cycle-start entry into the next entry. So in the chain
+entry ``i + 1`` cut at the cycle time, entry 0 of the running list cut at ConfigChangeTime,
+entry 0 of the new list, each take finds its successor armed without waiting for a job; the
+prefetch of each new current entry writes the same entries again (or, when it is of full
+length, the following entry of its cycle, whose start is at least ``VG_PSFP_GCL_MIN_NS``
+after the take). A flush (stop, restart, time step, a ConfigChangeTime resolved again)
+clears both cycle-start entries.
+
 Prefetch (one sequencer for all gates, the lowest gate with a request first; one job at a
 time). After every entry change, and whenever a change becomes known (below), the gate asks
 for its next entry. The job, four cycles, one add or compare per cycle:
@@ -630,8 +647,8 @@ for its next entry. The job, four cycles, one add or compare per cycle:
   ``cand >= Sn`` (truncation). Entry 0 is read from the bank of the cycle at ``Sn`` (the
   administrative bank for the switch); the entry 0 of P1 is captured.
 * P3: the next entry is written: entry ``i + 1`` at ``cand``, or entry 0 at ``Sn``; and the
-  cycle-start entry (above). A job whose gate took during it (a take of the cycle-start entry)
-  writes nothing; the take asks for a new job.
+  cycle-start entry and the second cycle-start entry (above). A job whose gate took during it
+  (a take of a cycle-start entry) writes nothing; the take asks for a new job.
 
 A start job (the first cycle of a schedule) enters at P2 with the wrap forced and ``Sn`` the
 start time. The last entry of a list, and the entry in effect at the cycle time in an
@@ -640,24 +657,32 @@ extended cycle, hold until the next cycle start.
 Timing of the prefetch. A job takes the sequencer for five cycles (P0 to P3 and the idle
 cycle between jobs, in which a waiting register access takes the RAM port first); a start job
 three. A gate asks for a job at each entry change, at most twice within the prefetch time (a
-cut entry and the cycle-start entry after it; three times only in the chain of the second
-limit below), so a gate's next entry is written and armed at most ``2 x (GATES - 1) + 1`` jobs
-and one register access after its entry change:
+cut entry and the cycle-start entry after it) without a pending change, so a gate's next entry
+is written and armed at most ``2 x (GATES - 1) + 1`` jobs and one register access after its
+entry change:
 ``15 x 5 + 1 + 2`` = 78 core cycles, 200 ns at 2.56 ns, on the gateway (``3 x 5 + 1 + 2`` =
 18 on the sensor port). Intervals and cycle times are therefore at least
 ``VG_PSFP_GCL_MIN_NS`` (256 ns; the register window refuses shorter ones), so every next entry
-of full length is armed before its start, and the entry after a cut entry is the cycle-start
-entry, armed at the take. Entry changes take effect at their times (two edges after the time
-bus reaches them) at every placement of a ConfigChangeTime relative to entry ends and cycle
-starts, with two limits (times stay absolute, so nothing drifts):
+of full length is armed before its start, and the entry after a cut entry is a cycle-start
+entry, armed at the take. A gate in the chain of two cut entries (section "Second cycle-start
+entry") asks three times within the prefetch time; when every lower gate does so within one
+entry of a higher gate, that gate's bound is ``3 x (GATES - 1) + 1`` jobs: on the gateway
+``22 x 5 + 1 + 2`` = 113 core cycles, 289 ns, above ``VG_PSFP_GCL_MIN_NS`` (a limit below), on
+the sensor port ``4 x 5 + 1 + 2`` = 23. Entry changes take effect at their times (two edges
+after the time bus reaches them) at every placement of a ConfigChangeTime relative to entry
+ends and cycle starts, with these limits (times stay absolute, so nothing drifts):
 
 * Two starts that the same time sample reaches (an entry shorter than the 2.56 ns time step
   between two samples) are taken on two consecutive edges: the later one takes effect one
   core cycle late.
-* Two cut entries in a row, the entry in effect at the cycle time cut to less than the
-  prefetch time and the ConfigChangeTime less than the prefetch time after that cycle start
-  (so entry 0 of the old list is cut as well), need a third entry within the prefetch time:
-  entry 0 of the new list may take effect up to the prefetch time late.
+* On the gateway, the bound of 113 core cycles exceeds a 256 ns entry (100 core cycles) only
+  for gate 7, and only when at least five lower gates are in the chain of two cut entries
+  while it runs such an entry: its next entry may then take effect up to 13 core cycles late.
+  This follows from the count above; no test places it.
+* A ConfigChangeTime resolved for a running gate discards its prefetched entry, which is
+  fetched again (section "Config change and starts" below): an entry whose start falls
+  within that refetch (a job, and the wait for the sequencer) takes effect late by the rest
+  of it, at most the bound above.
 
 Config change and starts (per gate, as the selector's list config and cycle timer):
 
@@ -772,7 +797,7 @@ vg_gcl_next         the config-change rule of the next cycle start (``S + OCT``,
 The transmission selector's list config, cycle timer and the stream gates use these. Not
 shared: the selector's list prefetch (two bank halves, entry pairs, an eight-place queue that
 runs a cycle ahead for entries down to one core cycle) and the gates' prefetch (one next and
-one cycle-start entry per gate, one RAM for all gates, entries of at least 256 ns, shorter
+two cycle-start entries per gate, one RAM for all gates, entries of at least 256 ns, shorter
 only where a cycle start cuts them) are different machines for different entry rates; sharing
 one would cost the selector its throughput or the gates a queue per gate.
 
@@ -792,7 +817,9 @@ run in the build folder and are not a make target, so these figures are not repr
 into ``vg_psfp_gates_rsv`` and ``vg_psfp_gates_job``; that change adds 145 flip-flops per gate
 and 64 shared (1,224 on the gateway, 354 on the sensor port), the compare select of each
 gate's ``ge_q`` (a 2:1 multiplexer of registers before the time compare) and one RAM read per
-job, and was not synthesized.
+job, and was not synthesized. The second cycle-start entry adds 65 flip-flops per gate (520
+on the gateway, 130 on the sensor port) and a 2:1 multiplexer before the cycle-start entry's
+word, start and switch flag; it was not synthesized either.
 
 ==============================  =============  =============
 figure                          sensor port    gateway

@@ -1,15 +1,17 @@
-// vg_psfp_gates_eng: stream gate list engine: per gate current, next and cycle-start entry,
+// vg_psfp_gates_eng: stream gate list engine: per gate current, next and cycle-start entries,
 // the job sequencer, config change and bank swap.
 //
 // Function: doc/uarch/psfp.rst, "Stream gates". Per gate, every cycle in parallel: an armed
 // next entry whose start the registered time has reached (ge_q) becomes current (take). One
 // sequencer for all gates runs one four-cycle job at a time (P0..P3, datapath and list RAM in
-// vg_psfp_gates_job): a prefetch computes the next entry from the current one and the
-// cycle-start entry (entry 0 at the cycle start that may end the next entry), a start job
-// places entry 0 at a resolved time. A take loads the cycle-start entry as the next entry at
-// once, armed; the job of the new current entry then replaces it (by the same entry when the
-// current one ends at that cycle start). vg_psfp_gates_rsv resolves ConfigChangeTime and
-// restarts. The list RAM has one port: the register access (sw_req) takes it between jobs.
+// vg_psfp_gates_job): a prefetch computes the next entry from the current one, the cycle-start
+// entry (entry 0 at the cycle start that may end the next entry) and, while a change is pending
+// after that cycle start, a second one (entry 0 of the new list at CCT); a start job places
+// entry 0 at a resolved time. A take loads the cycle-start entry as the next entry at once,
+// armed, and the second into the first; the job of the new current entry then replaces them
+// (by the same entry when the current one ends at that cycle start). vg_psfp_gates_rsv
+// resolves ConfigChangeTime and restarts. The list RAM has one port: the register access
+// (sw_req) takes it between jobs.
 // Latency: time bus to time_q one edge, ge_q one more, take at the next edge (the state
 // changes two edges after the time reaches a start); a job writes the next entry at the end of
 // P3 and arms it one edge later. sw_done one cycle after the access takes the port.
@@ -134,6 +136,9 @@ module vg_psfp_gates_eng #(
   reg  [64*G-1:0] bw_q;
   reg  [48*G-1:0] bs_sec_q;
   reg  [30*G-1:0] bs_ns_q;
+  // Second cycle-start entry: entry 0 of the new list at CCT, after the first (valid, word).
+  reg  [   G-1:0] b2v_q;
+  reg  [64*G-1:0] b2w_q;
   // Requests: prefetch, resolution of CCT (admin) or of a restart (oper).
   reg  [   G-1:0] pf_req_q;
   reg  [   G-1:0] rc_req_q;
@@ -169,6 +174,8 @@ module vg_psfp_gates_eng #(
   wire [    63:0] j_bw_w;
   wire [    47:0] j_bs_sec_w;
   wire [    29:0] j_bs_ns_w;
+  wire            j_b2v_w;
+  wire [    63:0] j_b2w_w;
 
   assign stop_w = ~cfg_en & (run_q | pend_q | nv_q | rc_req_q | rr_req_q);
   assign chg_w  = cfg_en & cfg_chg & ~pend_q;
@@ -210,6 +217,7 @@ module vg_psfp_gates_eng #(
           nv_q[g]     <= 1'b0;
           nrdy_q[g]   <= 1'b0;
           bv_q[g]     <= 1'b0;
+          b2v_q[g]    <= 1'b0;
           nspec_q[g]  <= 1'b0;
           pf_req_q[g] <= 1'b0;
           rc_req_q[g] <= 1'b0;
@@ -266,7 +274,7 @@ module vg_psfp_gates_eng #(
           // Next entry: written by a job (armed one edge later) or, at a take, from the
           // cycle-start entry (armed); gone at a flush. A take comes before a job's write in
           // the same cycle (the job was for the entry taken before; the take also kills it).
-          // The cycle-start entry is used once.
+          // A take moves the second cycle-start entry into the first; each is used once.
           if (flush_w) begin
             nv_q[g]   <= 1'b0;
             nrdy_q[g] <= 1'b0;
@@ -279,10 +287,17 @@ module vg_psfp_gates_eng #(
           end else begin
             nrdy_q[g] <= nv_q[g];
           end
-          if (flush_w || take_w[g]) begin
+          if (flush_w) begin
             bv_q[g] <= 1'b0;
+          end else if (take_w[g]) begin
+            bv_q[g] <= b2v_q[g];
           end else if (wr_nxt_w[g]) begin
             bv_q[g] <= j_bv_w;
+          end
+          if (flush_w || take_w[g]) begin
+            b2v_q[g] <= 1'b0;
+          end else if (wr_nxt_w[g]) begin
+            b2v_q[g] <= j_b2v_w;
           end
           if (flush_w) begin
             nspec_q[g] <= 1'b0;
@@ -348,11 +363,20 @@ module vg_psfp_gates_eng #(
           nfirst_q[g]        <= j_wrap_w;
           ncfg_q[g]          <= j_wrap_w && j_cfg_w;
         end
-        if (wr_nxt_w[g]) begin
+        // The second cycle-start entry starts at CCT (a refetch, which changes CCT, flushes it).
+        if (take_w[g]) begin
+          bw_q[g*64+:64]     <= b2w_q[g*64+:64];
+          bs_sec_q[g*48+:48] <= ccts_q[g*48+:48];
+          bs_ns_q[g*30+:30]  <= cctn_q[g*30+:30];
+          bcfg_q[g]          <= 1'b1;
+        end else if (wr_nxt_w[g]) begin
           bw_q[g*64+:64]     <= j_bw_w;
           bs_sec_q[g*48+:48] <= j_bs_sec_w;
           bs_ns_q[g*30+:30]  <= j_bs_ns_w;
           bcfg_q[g]          <= j_bcfg_w;
+        end
+        if (wr_nxt_w[g]) begin
+          b2w_q[g*64+:64] <= j_b2w_w;
         end
       end
 
@@ -589,7 +613,9 @@ module vg_psfp_gates_eng #(
     .j_bcfg  (j_bcfg_w),
     .j_bw    (j_bw_w),
     .j_bs_sec(j_bs_sec_w),
-    .j_bs_ns (j_bs_ns_w)
+    .j_bs_ns (j_bs_ns_w),
+    .j_b2v   (j_b2v_w),
+    .j_b2w   (j_b2w_w)
   );
 
   assign busy     = (sq_q != S_IDLE) || st_pend_q || rs_run_w || (pf_req_q != {G{1'b0}}) ||

@@ -1,6 +1,6 @@
 // vg_psfp_gates_job: datapath of the stream gates' list jobs: the list RAM and its port select,
 // the P0..P3 registers of a prefetch or start job, the next cycle start (vg_gcl_next) and the
-// job's results (next entry and cycle-start entry of the job's gate).
+// job's results (next entry and the two cycle-start entries of the job's gate).
 //
 // Function: doc/uarch/psfp.rst, "Stream gates" ("Prefetch", "Cycle-start entry"). P0 reads
 // entry i + 1 of the operational bank and forms cand = start + interval and sA; P1 captures it,
@@ -64,7 +64,10 @@ module vg_psfp_gates_job #(
   output wire                j_bcfg,
   output wire [        63:0] j_bw,
   output wire [        47:0] j_bs_sec,
-  output wire [        29:0] j_bs_ns
+  output wire [        29:0] j_bs_ns,
+  // Results (P3): second cycle-start entry (entry 0 of the new list at CCT), whether there is one
+  output wire                j_b2v,
+  output wire [        63:0] j_b2w
 );
   `include "vg_gcl_time.vh"
   `include "vg_psfp_gate_impl.vh"
@@ -179,6 +182,10 @@ module vg_psfp_gates_job #(
   assign j_bw     = wrap_q ? ea_q : ram_rdata_w;
   assign j_bs_sec = wrap_q ? ccts[jg*48+:48] : sn_sec_q;
   assign j_bs_ns  = wrap_q ? cctn[jg*30+:30] : sn_ns_q;
+  // After an entry i + 1 whose cycle-start entry is entry 0 of the running list at Sn while a
+  // change is pending (so CCT is after Sn): entry 0 of the new list at CCT follows it.
+  assign j_b2v    = !wrap_q && !jcfg_q && pend[jx_w] && cctv[jx_w];
+  assign j_b2w    = ea_q;
 
   // List RAM: P0 reads entry i + 1, P1 entry 0 of the administrative bank, P2 entry 0 of the
   // next cycle's bank; the register access between jobs.

@@ -553,7 +553,12 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   passes uncharged; the handle wildcard does not match frames without a stream handle; the
   maximum SDU offsets (16 octets untagged, 20 tagged) are not confirmed against the
   standard's text; gate intervals and cycle times of less than 256 ns can delay the next
-  entry by up to the prefetch time (43 cycles on the gateway); IntervalOctetMax has 28 bits;
+  entry by up to the prefetch time (43 cycles on the gateway); a ConfigChangeTime resolved
+  while a gate's list runs discards its prefetched entry, so an entry that starts during the
+  refetch takes effect late by the rest of it (unit page, "Timing of the prefetch"); on the
+  gateway gate 7's next entry may be up to 13 cycles late when five or more lower gates go
+  through two cut entries in a row during one of its 256 ns entries (reasoned, not tested);
+  IntervalOctetMax has 28 bits;
   a meter idle for more than 1.07 s gets at most 1.07 s of refill, and a meter write lets the
   frames in that meter's pipeline pass uncharged; the statistics unit does not count the
   classifier's stream-filter discard flag (`VG_STC_PSFP_DROP`). The unit page leaves two
