@@ -552,8 +552,9 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   that does not match with FCS_ERR clear; a frame whose gate interval has ended by its end
   passes uncharged; the handle wildcard does not match frames without a stream handle; the
   maximum SDU offsets (16 octets untagged, 20 tagged) are not confirmed against the
-  standard's text; gate intervals and cycle times of less than 256 ns can delay the next
-  entry by up to the prefetch time (43 cycles on the gateway); a ConfigChangeTime resolved
+  standard's text; the register window refuses gate intervals and cycle times of less than
+  256 ns, and an entry cut by the cycle time or a ConfigChangeTime to less than one 2.56 ns
+  time sample makes the entry after it one core cycle late; a ConfigChangeTime resolved
   while a gate's list runs discards its prefetched entry, so an entry that starts during the
   refetch takes effect late by the rest of it (unit page, "Timing of the prefetch"); on the
   gateway gate 7's next entry may be up to 13 cycles late when five or more lower gates go
