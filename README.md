@@ -592,6 +592,13 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   reset; the PCS TX PMA side reads its first block after a reset only in slot 0 (up to 32 PMA
   cycles, 79 ns at 25G and 199 ns at 10G, of idle blocks at start-up). `ptp_onestep_reset_*`
   do not run `rst_core_n` alone (it also resets the registers and the clock, as power-on does).
+- Selector, list switch (selector page, "Cycle timer"): when one sample of the time bus
+  reaches both the start of the cycle that a change cuts and the switch (a cut cycle of 1 to
+  3 ns, shorter than the 2.56 ns step of the time bus), the new list's first entry takes
+  effect one core cycle late and `GCL_LATE` does not count it; the guard band's look-ahead
+  stops at the last kept entry of a cycle that a change cuts, so a frame near a switch may
+  wait longer than the new list's first window requires (conservative). A time step in the
+  cycle of a switch leaves the change pending and resolves it again.
 - Selector: the roles of the two list banks are on the register reset and kept over a soft
   reset (selector page, "Reset"; `gcl_bank_soft_rst_25g`, `sensor_gcl_bank_soft_rst_10g`). A soft reset
   whose datapath reset meets the switch of a pending change leaves the roles swapped, and
