@@ -3542,16 +3542,77 @@ with the resolved fates, and interrupt causes 23 and 24 with the model's events.
        measured write latency (off by up to 5 ns); frames are placed at least 128 ns from an
        entry edge and not in the new list's first entry, so they check the gate state only
        coarsely; one seed, no other traffic.
+   * - ``psfp_gate_switch_cut_25g``, ``psfp_sensor_gate_switch_cut_10g`` (seed 1 each)
+     - Stream gate list switches after two cut entries (psfp unit page, "Stream gates",
+       "Cycle-start entry" and "Timing of the prefetch"): every gate of the configuration
+       (gateway 8, sensor port 2) alternates between two lists of 8 entries of 256 to 271 ns
+       (open and closed, with and without IPV, the states rotated by the gate) whose cycle
+       time is the sum of the first 7 intervals plus c, so the last entry is cut by the cycle
+       time to c ns; the other list is installed with base time = such a cycle start + d
+       (ConfigChangeTime = base time, read back), so entry 0 of the running list is cut to d
+       ns too. The page's prefetch time is 78 core cycles (200 ns) on the gateway and 18 (47
+       ns) on the sensor port. Gateway: 16 steps with all 8 gates switching at once (the same
+       ConfigChangeTime, started together), c of 1, 5, 20, 50, 100, 150, 199 and 210 ns and d of
+       1 to 100 ns in pairs (c, d) = (1, 1), (1, 10), (1, 50), (1, 100), (5, 5), (20, 1), (20,
+       30), (50, 15), (50, 75), (100, 3), (100, 40), (150, 1), (150, 20), (199, 8), (199, 60),
+       (210, 1); 9 steps of (5, 5) whose first reading after the ConfigChangeTime is of gate 7
+       at 13 to 229 ns in 27 ns steps; 12 steps of gate 7 alone while the others run on, (1,
+       1), (1, 5), (1, 15), (1, 40), (20, 2), (50, 10), (100, 1), (100, 25), (150, 5), (199, 1),
+       (199, 12), (210, 3). Sensor port: 17 steps of both gates, c of 1 to 60 ns and d of 1 to
+       45 ns; 7 steps of (1, 1) with gate 1 read first at 13 to 55 ns in 7 ns steps; 9 steps of
+       gate 1 alone (c of 1 to 50, d of 1 to 8). Checks: those of the switch tests above (one
+       class, dv/tests/psfp/vg_psfp_test_gate_switch.svh), with the tolerance of the rule
+       that a change takes effect at its ConfigChangeTime for every entry, the cut ones
+       included: an interval of the model may read from 8 ns before its start to 11 ns after
+       its end, and CONFIG_PENDING must read clear from the ConfigChangeTime + 11 ns on; the
+       page's allowance of up to the prefetch time for entry 0 of the new list after two cut
+       entries is not applied. After each ConfigChangeTime the gates are read in turn from a
+       timed read of one gate (rotating with the step) at 13 ns; a gate read late is then read
+       alone until its change is taken. The entries of each list are written once into each
+       bank (the banks swap roles at every switch, so the administrative bank then holds the
+       next list); the operational bank is read back after every switch. On commit
+       ``7f6cdc2`` with these tests added (``VG_COVERAGE=0``) both fail, and both are known
+       issues (marks that match only lateness within the page's limit; ``+MAX_PRINT=400``
+       prints every error line; ``make test-<name>`` prints each run as KNOWN).
+       ``make test-psfp_gate_switch_cut_25g`` (95 to 106 CPU seconds; 16,921 readings, 56
+       errors): 14 switches were read late. All gates at once: (1, 1) gate 0 still read the
+       old list's entry 0 with CONFIG_PENDING set 11 ns after the ConfigChangeTime, (1, 10) gate
+       1 12 ns, (5, 5) gate 4 120 ns, (20, 1) and (20, 30) gate 6 117 ns, (50, 15) gate 7 117
+       ns (each with the new list at the next reading, 52 ns later); the (5, 5) steps with gate 7
+       read first show it still on the old list 172 to 175 ns after the ConfigChangeTime and
+       on the new one from 196 to 200 ns (so up to about the prefetch time late, the lowest
+       priority gate of the sequencer). Gate 7 alone: (1, 1) 62 ns late (new from 116 ns; in
+       that first step the other gates' cycle starts still coincide with its own), (50, 10) 11
+       ns. No late reading in the other steps (for c of 100 ns and more none at all), but
+       only one gate per step is read at 13 ns, the others 52 ns apart after it.
+       ``make test-psfp_sensor_gate_switch_cut_10g`` (22 CPU seconds; 9,642 readings, 24
+       errors): 12 switches read late, all with c of 1 to 13 and d of 1 to 8 ns: both gates
+       (1, 1), (1, 5), (10, 8) 11 to 15 ns; the (1, 1) steps with gate 1 read first: old list
+       until 32 ns, new from 44 ns; gate 1 alone (1, 1), (1, 3), (1, 8), (5, 1), (13, 4) 11 to
+       14 ns (new from 64 to 67 ns). No late reading for c of 20 ns and more or d of 12 ns and
+       more. In both runs every other check passed (operational values and bank, frames,
+       counters, interrupt cause, no change ended early, none stayed pending). The switch tests
+       above, run on the same benches with the class shared (``make
+       test-psfp_gate_switch_early_25g``, 46 CPU seconds, and ``make
+       test-psfp_sensor_gate_switch_early_10g``, 20), pass: 6,927 and 6,115 readings, none
+       wrong. Weaknesses: the lateness is bounded only between two readings (52 to 56 ns
+       apart; the timed-offset steps narrow it for one placement per configuration); with all
+       gates switching, each step reads one gate at 13 ns and the others later, so a short
+       lateness of the others is not seen; the pairs (c, d) are a sample, not every
+       combination; the tolerance of 11 ns is the register read's sampling window of the
+       switch tests, not a figure of the page; the failure marks bound CONFIG_PENDING's
+       lateness by the page's limit, but a reading of the old entry 0 without CONFIG_PENDING is
+       not a known failure; the test relies on the bank swap for its staged lists (checked by
+       the read-back); one seed, no other traffic. The page allowance of the switch tests above
+       uses a prefetch time of 43 (gateway) and 13 (sensor port) core cycles, where the page
+       now gives 78 and 18; that tolerance is narrower than the page's, so it was left as it is.
 
 Not checked: the preemptable context (no test sends preemptable frames), frames abandoned by a
 ``sof`` without ``eof``, a time step with a list running, the restart of a list by
 ``GATE_ENABLE`` rising, ``CFG_LOCK`` on the psfp window, ``PSG_ENT_RD`` read-back of the
 administrative lists (the operational bank is read back by the two switch tests above), the
 clear-on-read and snapshot of window 0xD000, clock gating of RXCLS_CORE with a list running
-(``psf_wake``) and a list switch whose ConfigChangeTime falls less than the prefetch time after
-a cycle start that cut the last entry to less than the prefetch time (psfp unit page, "Stream
-gates", "Cycle-start entry"; the switch tests' cycles are the sums of their intervals, so no
-entry is cut by the cycle time).
+(``psf_wake``).
 
 Runs of the tests of this section on commit ``e0a974e`` (the stream gates' cycle-start entry,
 ``vg_psfp_gates_rsv`` and ``vg_psfp_gates_job``): ``VG_COVERAGE=0 make test-<name>`` on every

@@ -36,7 +36,17 @@
 // 10 ns after an entry start, so that every d gets its switch; a d and gate whose switch was
 // never taken fails the run (its checks after the switch did not run).
 class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
-  localparam int NG = 2;
+  // NG: the most gates of a configuration (array size); ng: the gates that the test uses.
+  localparam int NG = 8;
+  int     ng = 2;
+  // tight: every interval of the model, also one shorter than the prefetch time, must read as
+  // ended within late_ns and CONFIG_PENDING must read clear from ConfigChangeTime + late_ns on
+  // (the rule that a change takes effect at its ConfigChangeTime), with no allowance for the
+  // page's second limit; rot: the gate read first after a ConfigChangeTime.
+  bit     tight = 1'b0;
+  int     rot = 0;
+  // With tight, the timed read after a ConfigChangeTime at tgt_off ns after it (0: late_ns + 2).
+  longint tgt_off = 0;
   // Lists of each gate, installed in turn (0, 1, 0, ...), and the entries that get frames.
   vg_psfp_model::gce_t lists[NG][2][$];
   int     fent[NG][$];
@@ -66,6 +76,9 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
   longint sw_cct[NG];
   longint sw_last_old[NG];
   longint sw_first_new[NG];
+  // The latest reading after the last switch that did not match an interval of the new list
+  // (ns after the ConfigChangeTime; -1: none).
+  longint sw_last_notnew[NG];
   longint worst_old = -1;
   int     worst_old_d = 0;
   // Timed reads: sample times (ns) at which PSG_STATUS of each gate is to be read (3 ns before
@@ -93,7 +106,7 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
   endfunction
 
   // Lists: 8 entries of 256 to 271 ns (two patterns), or 16 (the two patterns in both orders).
-  function void make_lists();
+  virtual function void make_lists();
     int iva[8] = '{256, 263, 258, 270, 256, 261, 259, 265};
     bit sta[8] = '{1, 0, 1, 0, 0, 1, 1, 0};
     bit iia[8] = '{0, 0, 1, 0, 0, 1, 0, 0};
@@ -123,7 +136,7 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
       lists[1][1] = a;
       fent[1] = {1, 2, 4, 5};
     end
-    for (int g = 0; g < NG; g++)
+    for (int g = 0; g < ng; g++)
       for (int s = 0; s < 2; s++) begin
         cyc_of[g][s] = 0;
         foreach (lists[g][s][k]) cyc_of[g][s] += lists[g][s][k].interval;
@@ -205,12 +218,16 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
     sw_cct[g] = cct;
     sw_last_old[g] = -1;
     sw_first_new[g] = -1;
+    sw_last_notnew[g] = -1;
     // Timed reads: just past the read tolerance of the switch, and for a switch that cuts an
     // entry to less than the prefetch time (d of 1 to 20 ns) just past the page's tolerance
     // too, where the two are further apart than one read.
     tgt[g].delete();
-    if (!short_cut(g) || prefetch_ns > rd_dur + 5) tgt[g].push_back(cct + late_ns + 2);
-    if (short_cut(g)) tgt[g].push_back(cct + late_ns + prefetch_ns + 2);
+    if (tight) tgt[g].push_back(cct + ((tgt_off > 0) ? tgt_off : late_ns + 2));
+    else begin
+      if (!short_cut(g) || prefetch_ns > rd_dur + 5) tgt[g].push_back(cct + late_ns + 2);
+      if (short_cut(g)) tgt[g].push_back(cct + late_ns + prefetch_ns + 2);
+    end
   endtask
 
   // The switch of gate g cuts the running list's entry to less than the prefetch time.
@@ -330,7 +347,7 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
         tgt[g].delete();
         sw_cct[g] = 64'h7fff_ffff_ffff_ffff;
       end
-      if (nxt_cct[g] >= 0 && t >= nxt_cct[g] + prefetch_ns + late_ns) begin
+      if (nxt_cct[g] >= 0 && t >= nxt_cct[g] + (tight ? 0 : prefetch_ns) + late_ns) begin
         if (v[20]) begin
           n_bad++;
           fail($sformatf("d %0d gate %0d: CONFIG_PENDING still set %0d ns after ConfigChangeTime %0d (PSG_STATUS 0x%08x)",
@@ -359,7 +376,7 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
       longint allow;
       if (j < 0 || j >= pm.gtl[g].size()) continue;
       x = pm.gtl[g][j];
-      allow = late_ns + ((x.t1 - x.t0 < prefetch_ns) ? prefetch_ns : 0);
+      allow = late_ns + ((!tight && x.t1 - x.t0 < prefetch_ns) ? prefetch_ns : 0);
       if (x.t0 - early_ns > t || t >= x.t1 + allow) continue;
       cand = {cand, $sformatf(" [entry %0d state %0d ipv %0d/%0d %0d..%0d)", x.idx, x.open,
                               x.ipv_valid, x.ipv, x.t0, x.t1)};
@@ -373,6 +390,8 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
       if (ok_new && sw_first_new[g] < 0) sw_first_new[g] = t - sw_cct[g];
       if (!ok_new && t - sw_cct[g] > sw_last_old[g]) sw_last_old[g] = t - sw_cct[g];
     end
+    if (t >= sw_cct[g] && !ok_new && t - sw_cct[g] > sw_last_notnew[g])
+      sw_last_notnew[g] = t - sw_cct[g];
     if (!ok) begin
       n_bad++;
       fail($sformatf("d %0d gate %0d: PSG_STATUS 0x%08x at %0d ns (entry %0d state %0d ipv %0d/%0d); model:%s",
@@ -401,7 +420,7 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
     longint tq[$];
     int sq[$];
     longint last = 0;
-    for (int g = 0; g < NG; g++) begin
+    for (int g = 0; g < ng; g++) begin
       longint st = nxt_cct[g];
       int s = nxt_sel[g];
       if (st < 0) continue;
@@ -443,11 +462,25 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
       busy = 1'b0;
       // Within 400 ns of the ConfigChangeTime of one gate only, only that gate is read (twice
       // the rate); both gates near theirs are both read.
-      for (int g = 0; g < NG; g++)
+      for (int g = 0; g < ng; g++)
         if (nxt_cct[g] >= 0 && ptp_now() > nxt_cct[g] - 400 && ptp_now() < nxt_cct[g] + 400)
-          only = (only < 0) ? g : NG;
-      if (only == NG) only = -1;
-      for (int g = 0; g < NG; g++) begin
+          only = (only < 0) ? g : ng;
+      if (only == ng) only = -1;
+      // With tight, a gate already read late (its change still pending, or another list shown,
+      // past its ConfigChangeTime + late_ns) is read alone until its change is taken, so that
+      // its lateness is measured to one read.
+      if (tight)
+        for (int g = 0; g < ng; g++)
+          if (only < 0 && nxt_cct[g] >= 0 && sw_last_notnew[g] >= late_ns) only = g;
+      // With tight, a round of reads starts at the timed read of gate rot when it falls within
+      // the round, so that gate is read first after its ConfigChangeTime.
+      if (tight && only < 0 && tgt[rot].size() > 0 &&
+          tgt[rot][0] < ptp_now() + rd_lat + ng * rd_dur) begin
+        wait_ptp(tgt[rot][0] - rd_lat);
+        void'(tgt[rot].pop_front());
+      end
+      for (int gi = 0; gi < ng; gi++) begin
+        int g = (gi + rot) % ng;
         if (only >= 0 && only != g) continue;
         // A timed read whose time the next read would pass: wait for it.
         while (tgt[g].size() > 0 && tgt[g][0] < ptp_now() + rd_lat) void'(tgt[g].pop_front());
@@ -456,9 +489,12 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
           void'(tgt[g].pop_front());
         end
         read_status(g);
+        // With tight, a late reading ends the round, so that the next one reads that gate
+        // alone (above).
+        if (tight && nxt_cct[g] >= 0 && sw_last_notnew[g] >= late_ns) break;
       end
       if (ptp_now() < t_end) busy = 1'b1;
-      for (int g = 0; g < NG; g++)
+      for (int g = 0; g < ng; g++)
         if (nxt_cct[g] >= 0) begin
           if (ptp_now() > nxt_cct[g] + 20_000) begin
             fail($sformatf("d %0d gate %0d: the change of ConfigChangeTime %0d still pending 20 us after it",
@@ -484,12 +520,12 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
     mon.keep_reads = 1'b1;
     make_lists();
     clear_psfp_counters();
-    for (int g = 0; g < NG; g++) begin
+    for (int g = 0; g < ng; g++) begin
       one_stream(g, g);
       pr.write_gate_admin(g, 1'b0, 1'b1, 1'b0, 0, 1'b0, 1'b0);
       nxt_cct[g] = -1;
     end
-    for (int k = 0; k < 4; k++) probe.push_back(fr(k % NG, 64));
+    for (int k = 0; k < 4; k++) probe.push_back(fr(k % ng, 64));
     measure_latency(probe);
     $display("INFO  %s: prefetch time %0d ns; gate 0 lists of %0d entries (cycles %0d, %0d ns), gate 1 of %0d (%0d, %0d ns)",
              name, prefetch_ns, lists[0][0].size(), cyc_of[0][0], cyc_of[0][1],
@@ -497,11 +533,11 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
     // Start from idle: list 0 of each gate, base time 12 us ahead.
     cur_d = -1;
     t_end = 0;
-    for (int g = 0; g < NG; g++) begin
+    for (int g = 0; g < ng; g++) begin
       pr.write_gate_admin(g, 1'b1, 1'b1, 1'b0, 0, 1'b0, 1'b0);
       write_entries(g, 0);
     end
-    for (int g = 0; g < NG; g++) begin
+    for (int g = 0; g < ng; g++) begin
       longint base = (ptp_now() / 1000 + 12) * 1000 + 37 * g;
       change(g, 0, base);
       if (base + cyc_of[g][0] > t_end) t_end = base + cyc_of[g][0];
@@ -513,7 +549,7 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
       wait_ptp(t_on + prefetch_ns + late_ns + 50);
     end
     observe(t_end + 500);
-    for (int g = 0; g < NG; g++) check_banks(g, 1'b0);
+    for (int g = 0; g < ng; g++) check_banks(g, 1'b0);
     // The sweep.
     for (int d = 0; d <= 20; d++) ds.push_back(d);
     ds.push_back(-1);
@@ -528,16 +564,16 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
       longint lim;
       int lost0 = n_lost;
       cur_d = ds[k];
-      for (int g = 0; g < NG; g++) begin
+      for (int g = 0; g < ng; g++) begin
         if (nxt_cct[g] != -1) stop = 1'b1;
       end
       if (stop) begin
         fail($sformatf("sweep stopped before d %0d: a change did not complete", cur_d));
         break;
       end
-      for (int g = 0; g < NG; g++) write_entries(g, 1 - run_sel[g]);
+      for (int g = 0; g < ng; g++) write_entries(g, 1 - run_sel[g]);
       t_end = 0;
-      for (int g = 0; g < NG; g++) begin
+      for (int g = 0; g < ng; g++) begin
         longint off = (cur_d >= 0) ? cur_d : run_cyc[g] + cur_d;
         longint base = run_start[g] + off;
         longint thr = ptp_now() + 8 * wr_ns + 300;
@@ -556,7 +592,7 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
       end
       place_frames();
       observe(t_end + 300);
-      for (int g = 0; g < NG; g++) begin
+      for (int g = 0; g < ng; g++) begin
         if (sw_cct[g] == 64'h7fff_ffff_ffff_ffff)
           $display("INFO  d %0d gate %0d: request %0d ns after an entry start (aimed %0d), change ended before its time, %0d status reads",
                    cur_d, g, req_phase[g], req_aim[g], step_reads[g]);
@@ -570,7 +606,7 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
           worst_old_d = cur_d;
         end
       end
-      for (int g = 0; g < NG; g++) begin
+      for (int g = 0; g < ng; g++) begin
         check_banks(g, sw_cct[g] == 64'h7fff_ffff_ffff_ffff);
         if (sw_cct[g] != 64'h7fff_ffff_ffff_ffff) taken[cur_d][g] = 1'b1;
       end
@@ -589,7 +625,7 @@ class vg_psfp_test_gate_switch extends vg_psfp_test_gate;
     $display("INFO  %s: %0d config changes, %0d ended before their time; request ns after an entry start, those:%s; taken at their time:%s",
              name, n_changes, n_lost, lost_phases, took_phases);
     foreach (ds[i])
-      for (int g = 0; g < NG; g++)
+      for (int g = 0; g < ng; g++)
         if (!taken.exists(ds[i]) || !taken[ds[i]][g])
           untaken = {untaken, $sformatf(" d %0d gate %0d", ds[i], g)};
     if (untaken != "") begin

@@ -29,6 +29,7 @@ package vg_top_tests_pkg;
   `include "vg_psfp_test_reset.svh"
   `include "vg_psfp_test_gate_reset.svh"
   `include "vg_psfp_test_gate_switch.svh"
+  `include "vg_psfp_test_gate_switch_cut.svh"
 
   function automatic vg_test_base make_test(string name, vg_env env);
     vg_psfp_test_sid         t_sid;
@@ -42,6 +43,7 @@ package vg_top_tests_pkg;
     vg_psfp_test_reset       t_rst;
     vg_psfp_test_gate_reset  t_grst;
     vg_psfp_test_gate_switch t_gsw;
+    vg_psfp_test_gate_switch_cut t_gsc;
     if (name inside {"psfp_sid_25g", "psfp_sensor_sid_10g"}) begin
       t_sid = new(name, env);
       return t_sid;
@@ -85,6 +87,10 @@ package vg_top_tests_pkg;
     if (name inside {"psfp_gate_switch_early_25g", "psfp_sensor_gate_switch_early_10g"}) begin
       t_gsw = new(name, env);
       return t_gsw;
+    end
+    if (name inside {"psfp_gate_switch_cut_25g", "psfp_sensor_gate_switch_cut_10g"}) begin
+      t_gsc = new(name, env);
+      return t_gsc;
     end
     return null;
   endfunction
