@@ -3619,9 +3619,9 @@ with the resolved fates, and interrupt causes 23 and 24 with the model's events.
        alone until its change is taken. The entries of each list are written once into each
        bank (the banks swap roles at every switch, so the administrative bank then holds the
        next list); the operational bank is read back after every switch. On commit
-       ``7f6cdc2`` with these tests added (``VG_COVERAGE=0``) both fail, and both are known
-       issues (marks that match only lateness within the page's limit; ``+MAX_PRINT=400``
-       prints every error line; ``make test-<name>`` prints each run as KNOWN).
+       ``7f6cdc2`` with these tests added (``VG_COVERAGE=0``) both fail (they were
+       marked as known issues then, with marks that matched only lateness within the page's
+       limit).
        ``make test-psfp_gate_switch_cut_25g`` (95 to 106 CPU seconds; 16,921 readings, 56
        errors): 14 switches were read late. All gates at once: (1, 1) gate 0 still read the
        old list's entry 0 with CONFIG_PENDING set 11 ns after the ConfigChangeTime, (1, 10) gate
@@ -3654,6 +3654,9 @@ with the resolved fates, and interrupt causes 23 and 24 with the model's events.
        the read-back); one seed, no other traffic. The page allowance of the switch tests above
        uses a prefetch time of 43 (gateway) and 13 (sensor port) core cycles, where the page
        now gives 78 and 18; that tolerance is narrower than the page's, so it was left as it is.
+       On commit ``ce8b384`` (the stream gates' second cycle-start entry, the new list's entry
+       0 prefetched while a change is pending) both pass with no late reading and no error
+       (``VG_COVERAGE=0``: 93 and 27 s); their known-issue marks are removed.
 
 Not checked: the preemptable context (no test sends preemptable frames), frames abandoned by a
 ``sof`` without ``eof``, a time step with a list running, the restart of a list by

@@ -287,17 +287,6 @@ failure as KNOWN and does not count it as failed; every other failure of the tes
   indication-off phase). Same history as `fec_reset_25g`; cause not found, possibly the same.
   The marks of both tests match their failure lines with the counts and lengths left open
   (they moved with the RTL), and nothing else.
-- `psfp_gate_switch_cut_25g` and `psfp_sensor_gate_switch_cut_10g` seed 1: a stream gate
-  list switch whose ConfigChangeTime falls less than the prefetch time after a cycle start at
-  which the cycle time cut the last entry to less than the prefetch time takes effect late
-  (CONFIG_PENDING set and entry 0 of the old list read past the ConfigChangeTime): on the
-  gateway with all 8 gates switching at once the last gate about 175 to 200 ns late, on the
-  sensor port the old list still read up to 32 ns after it (the new one from 44 ns). This is
-  the psfp unit page's second limit in "Stream gates", "Timing of the prefetch" (entry 0 of
-  the new list up to the prefetch time late); the tests hold the rule that every switch takes
-  effect at its ConfigChangeTime. The marks match only lateness within the page's limit (CONFIG_PENDING read
-  set at most the prefetch time plus 11 ns after the ConfigChangeTime, the old list's entry 0
-  read where the model has the new one's); details in `doc/testplan.rst`.
 
 The shaper tests `cbs_25g`, `cbs_10g`, `sensor_cbs_10g` and `cbs_preempt_25g`, the known
 issues of earlier trees, pass on their seed (1) in the `.ci/run` of bab4781. Their short-frame
