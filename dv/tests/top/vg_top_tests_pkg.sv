@@ -28,6 +28,7 @@ package vg_top_tests_pkg;
   `include "vg_test_gcl_gb_gated.svh"
   `include "vg_test_gcl_preempt_gb.svh"
   `include "vg_test_gcl_switch.svh"
+  `include "vg_test_gcl_switch_step.svh"
   `include "vg_test_cbs_lo_rewrite.svh"
   `include "vg_test_stats_top.svh"
   `include "vg_test_fec.svh"
@@ -58,6 +59,7 @@ package vg_top_tests_pkg;
     vg_test_gcl_gb_gated t_ggb;
     vg_test_gcl_preempt_gb t_gpgb;
     vg_test_gcl_switch t_gsw;
+    vg_test_gcl_switch_step t_gss;
     vg_test_cbs_lo_rewrite t_clo;
     vg_test_stats_top  t_stats;
     vg_test_fec        t_fec;
@@ -106,6 +108,8 @@ package vg_top_tests_pkg;
       "gcl_preempt_gb_10g": begin t_gpgb = new(name, env, 1'b0); return t_gpgb; end
       "gcl_switch_early_25g": begin t_gsw = new(name, env, 1'b1); return t_gsw; end
       "gcl_switch_early_10g": begin t_gsw = new(name, env, 1'b0); return t_gsw; end
+      "gcl_switch_step_25g": begin t_gss = new(name, env, 1'b1); return t_gss; end
+      "gcl_switch_step_10g": begin t_gss = new(name, env, 1'b0); return t_gss; end
       "cbs_lo_rewrite_25g": begin t_clo = new(name, env, 1'b1); return t_clo; end
       "cbs_lo_rewrite_10g": begin t_clo = new(name, env, 1'b0); return t_clo; end
       "stats_top_10g": begin t_stats = new(name, env, 1'b0); return t_stats; end
