@@ -1641,6 +1641,55 @@ pipeline on top.
        passes (68 s).
      - none
      - none
+   * - time step around a gate control list switch; ConfigChangeError by the request
+     - ``gcl_switch_step_25g`` (gateway), ``sensor_gcl_switch_step_10g`` (sensor port); seed 1
+     - Written from the selector page ("List config state machine": a time step in the cycle of
+       the switch boundary comes first, the change stays pending and is resolved again;
+       ConfigChangeError when the administrative base is before the request's time while the
+       schedule runs, both taken in the request's cycle; "Cycle timer", "Starts") and the tsu
+       window of the register map (a step takes effect in the third core cycle after the
+       ``TSU_CMD`` request). Phase 1: an 8-entry list of 3 to 6 ns entries, cycle 128 ns, runs;
+       each of 44 points requests a new list of the same kind at T (a cycle start of the
+       running list at least 10 us ahead plus 0 to 10 ns, moved from point to point against the
+       register-bus edges) and writes a step of +3000 or -7000 ns (alternating) aimed, by the
+       issue-to-pulse delay of the step before, so that the bus value of the cycle before the
+       step pulse is T - 30 to T + 30 ns in 2 ns steps and T - 6 to T + 6 in 1 ns steps. Per
+       point: one step pulse; from the first cycle start of the new list at or after the step's
+       time + 8192 + 128 + 64 ns (the page's bound: the lead time and one cycle), eight
+       ``GCL_STATUS`` reads (3 ns into that cycle, then one per cycle 16 to 23 ns and 64 ns in)
+       with RUNNING and OPER_VALID set, CONFIG_PENDING clear and the entry index one of the
+       entries that the model (``vg_gcl_model``, the new list from T: a restart and a
+       re-resolved change have the same phase) has from 12 ns before to 4 ns after the read; at
+       least two reads away from the last entry and two distinct indices; ``GCL_OPER_*`` of the
+       new list. A failing point is followed by ``GATE_ENABLE`` 0 and a start from idle; the log
+       lists the achieved offsets and the failing points, and the test fails unless at least one
+       point has the cycle before its step pulse within 2 ns of T. Phase 2: six requests
+       (administrative base 5000 ns in the past) 280 to 100 ns before the first cycle start of
+       a schedule restarted by ``GATE_ENABLE`` (RUNNING clear when read before the request):
+       ``GCL_CFG_CHANGE_ERR`` 0 and ``IRQ_CAUSE.GCL_CFG_ERR`` clear; RUNNING read 600 ns after
+       the start must be set for at least one of them; then two requests while running, base
+       3000 ns in the past: ``GCL_CFG_CHANGE_ERR`` 1 after each and ``IRQ_CAUSE.GCL_CFG_ERR``
+       set. Not checked: the gate states on the line (no traffic), ``GCL_LATE`` after a step,
+       which exact core cycle is the switch's (the offsets are those of the time bus, so the
+       points in the switch cycle are not named), a step that lands during the resolution of a
+       request, cycle time extensions.
+       On commit ``7f6cdc2`` with these tests added (seed 1, ``VG_COVERAGE=0``; the RTL of the
+       selector's list config before its two mends) ``gcl_switch_step_25g`` fails (91 CPU s):
+       3 of 44 points, those with the bus value of the cycle before the step pulse at T + 0,
+       T + 1 and T + 0 ns (+3000, -7000 and +3000 ns steps), leave the schedule stopped
+       (``GCL_STATUS`` 0x00000008 in all eight reads: RUNNING 0, CONFIG_PENDING 0, OPER_VALID
+       1, entry 0); the six other points within 2 ns of T and the rest pass; and all six
+       requests made 250 to 101 ns before the restart's first start count
+       ``GCL_CFG_CHANGE_ERR`` 1 with ``IRQ_CAUSE.GCL_CFG_ERR`` set (RUNNING set after the start at
+       every one); the two requests while running count 1 each.
+       ``sensor_gcl_switch_step_10g`` fails (57 CPU s) the same way: the same 3 of 44 points
+       (T + 0, T + 1, T + 0 ns, ``GCL_STATUS`` 0x00000008) and all six not-running requests
+       counted; the running requests count 1 each.
+       On commit ``2eb0f69`` (seed 1, ``VG_COVERAGE=0``) both pass: ``gcl_switch_step_25g``
+       (74 CPU s) and ``sensor_gcl_switch_step_10g`` (55 CPU s), 44 of 44 points each with 10
+       within 2 ns of T, and no count for the six not-running requests.
+     - none
+     - none
    * - credit-based shapers, line bits
      - ``cbs_25g``, ``cbs_10g`` (gateway: four shapers on classes 6, 5, 4, 3 at 8, 12, 16 and
        4 % of the line), ``sensor_cbs_10g`` (sensor port: one shaper on class 0 at 15 %); seed 1
