@@ -5,4 +5,4 @@ gcl_switch_step_25g_FILES    = $(VG_TOP_TB_FILES)
 gcl_switch_step_25g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=0
 gcl_switch_step_25g_PLUSARGS = +TEST=gcl_switch_step_25g
 gcl_switch_step_25g_SEEDS    = 1
-gcl_switch_step_25g_COST     = 120
+gcl_switch_step_25g_COST     = 74

@@ -5,4 +5,4 @@ sensor_gcl_switch_step_10g_FILES    = $(VG_TOP_TB_FILES)
 sensor_gcl_switch_step_10g_ARGS     = $(VG_TOP_TB_ARGS) -GCFG=1
 sensor_gcl_switch_step_10g_PLUSARGS = +TEST=gcl_switch_step_10g
 sensor_gcl_switch_step_10g_SEEDS    = 1
-sensor_gcl_switch_step_10g_COST     = 120
+sensor_gcl_switch_step_10g_COST     = 55
