@@ -639,7 +639,9 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
 - Layout (`make pnr BLOCKS=<unit> PNR_GLS=0`, sensor-port parameters, unit by unit; table in
   `syn/README.rst` for rxra): of the thirteen units (counted from the RTL by
   `syn/rtl_units.py`; `make pnr` fails on a unit of the top level without a block), three
-  have been laid out (rxra and pwr signed off, txmm not), none on the RTL of this tree; pcs_rx
+  have been laid out on earlier RTL (rxra and pwr signed off, txmm not) and two on the RTL of
+  this tree (commit 21e6c84; their RTL is unchanged since): pcs_tx
+  with its BASE-R FEC encoder signed off, rxmac not (below); pcs_rx
   with the BASE-R FEC decoder that ships (46,194 cells on the RTL of f7741da, past one run
   here) is not. Four of the decoder's five stages, sub-unit blocks of `make pnr`, were laid
   out and signed off (0 DRC, 0 unrouted, no negative slack or TNS, WC / BC setup and hold in
@@ -650,8 +652,17 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   cells +625.3 / +32.4, +893.1 / +12.3; `fec_dec_align` 2,237 cells +290.0 / +35.7, +744.4 /
   +13.1; `fec_dec_trap` 5,830 cells +688.7 / +23.5, +918.6 / +9.6.
   `fec_dec_out` (27,969 cells on the RTL of f7741da) and the rest of pcs_rx (not a block: the
-  stock flow does not lay out a netlist with the decoder left out) are not laid out, nor pcs_tx
-  with its FEC encoder (17,358 cells on the RTL of a1ee19e).
+  stock flow does not lay out a netlist with the decoder left out) are not laid out.
+  pcs_tx with its FEC encoder (commit 21e6c84, `make pnr BLOCKS=pcs_tx PNR_GLS=0 NUM_CORES=2`,
+  2026-12-20, 81 minutes): 17,303 cells synthesized (46,998 placed with fill and taps), 0 DRC,
+  0 of 17,237 nets unrouted, setup +336.3 ps (WC, `clk_core`; `clk_tx_pma` +472.2) and +748.0
+  ps (BC), hold +22.2 / +10.7 ps (WC / BC), TNS 0, signed off. rxmac (commit 21e6c84, `make
+  pnr BLOCKS=rxmac PNR_GLS=0 NUM_CORES=2`, 64 minutes): 11,688 cells synthesized (31,384
+  placed), 0 DRC, 0 of 12,232 unrouted, hold +30.1 / +10.9 ps, but setup -542.0 ps (WC) and
+  -408.7 ps (BC), TNS -3783.3 / -2852.6 ps, on the combinational port-to-port paths of the run
+  masking (`pwr_run_rxmac` to `rxm_st_valid`, `rxm_mm_st_valid`, `rxm_rb_ack`: 55 % of the
+  period as input and as output delay leave no time for the gates between), as txmm's second
+  layout; not signed off (one attempt), the same budget or registers needed as for txmm.
   rxra (earlier tree): every net routed, 0 DRC violations, worst setup +35.7 ps (WC), hold
   +25.2 ps (BC). pwr (commit 82a7bd4, before the stream-filtering window and interrupt causes,
   the reset crossings and the cut-through wake path reached it): 3,838 cells synthesized
@@ -670,8 +681,8 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   reference pin also adds the insertion delay to the maximum input delays. Those paths need
   their own budget (a `set_max_delay` from inputs to outputs derived from the top-level path,
   with its reason) or registers; not done. txfr (14,905 cells) was stopped after 2 h 50 min
-  in detailed routing on the loaded machine (2,935 violations after the first pass). rxmac,
-  pcs_tx, stats, txq, rxcls, tsu, tsel, psfp and the top level's own cells were not laid out;
+  in detailed routing on the loaded machine (2,935 violations after the first pass). stats,
+  txq, rxcls, tsu, tsel, psfp and the top level's own cells were not laid out;
   rxcls, tsu, tsel, psfp, stats and pcs_rx are past the 30,000 cells of one run here. rxra,
   pwr and the pcs_rx without FEC were signed off with the minimum input delays at the ideal clock edge (stricter for hold
   than the current SDC). The gate-level checks (reset from X, `sensor_loopback_10g` on the
