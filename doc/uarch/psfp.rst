@@ -817,9 +817,11 @@ run in the build folder and are not a make target, so these figures are not repr
 into ``vg_psfp_gates_rsv`` and ``vg_psfp_gates_job``; that change adds 145 flip-flops per gate
 and 64 shared (1,224 on the gateway, 354 on the sensor port), the compare select of each
 gate's ``ge_q`` (a 2:1 multiplexer of registers before the time compare) and one RAM read per
-job, and was not synthesized. The second cycle-start entry adds 65 flip-flops per gate (520
-on the gateway, 130 on the sensor port) and a 2:1 multiplexer before the cycle-start entry's
-word, start and switch flag; it was not synthesized either.
+job. The second cycle-start entry adds 65 flip-flops per gate (520 on the gateway, 130 on the
+sensor port) and a 2:1 multiplexer before the cycle-start entry's word, start and switch flag.
+The module alone was not synthesized again with them; ``make synth`` and ``make synth
+CFG=sensor`` of the whole design with them have no psfp path among the worst
+(``syn/README.rst``, "Results": psfp 139,471 cells on the gateway, 65,252 on the sensor port).
 
 ==============================  =============  =============
 figure                          sensor port    gateway

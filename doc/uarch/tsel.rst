@@ -1060,7 +1060,8 @@ grant or charge to reservation           reservation register (the grant registe
 credit, reservation to eligibility       ``res_ok`` register (credit sign: none)
 =======================================  ======================================================
 
-Logic of the switch timing (reasoning; not yet synthesized): ``e_nxt2_q`` is a fifth
+Logic of the switch timing (by reasoning; the runs of ``make synth`` and ``make synth
+CFG=sensor`` on it are in ``syn/README.rst``, "Results"): ``e_nxt2_q`` is a fifth
 saturated difference of the compare stage, in parallel with the other four; ``nlen_q`` is one
 31-bit subtract of two registered differences and a register; ``s_cn_q`` is one normalizing
 add from registers (as ``nadd`` in the jobs) and a register; ``e_new`` gains the ``sw_q``

@@ -194,13 +194,8 @@ below) ran every test again and passed them except the
 two known issues below; its logs give figures close to those of the table but not the same
 in every row (for example quiesce accept 199 / 217 of 293 and 522 of 581, `tx_linerate_util`
 0.99997 / 1.00000, express start max 38.80), and only the rows that name it were taken from
-it. The gateway's synthesis figures are from a `make synth` run of the RTL of commit fc59d1b,
-before the time normalizer's port merge of 0792357; the sensor port's from a `make synth
-CFG=sensor` run of the RTL of a1ee19e with the flow's file-list fix (d2f0ac9), before the RTL
-commits after it (the selector's guard-band, grant and list mends, the statistics' third pipe
-and init bits, the reset crossings, the cut-through wake path, the merge's verification
-restart, the stream gates' and readable registers' resets, the FEC lock, the PTP clock's step
-candidates, the one-step estimate and the time normalizer's port merge).
+it. The synthesis figures of both configurations are from `make synth` and `make synth
+CFG=sensor` runs of commit a043eed, whose RTL is that of this tree.
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -243,7 +238,7 @@ candidates, the one-step estimate and the time normalizer's port merge).
 | Test runs (`.ci/run` of bab4781) | 371 passed, 0 failed; 2 runs of the known-issue tests below failed as marked (printed as KNOWN). The run before it (d46b859): 370 passed, 3 failed (`pwr_gate_random_25g` seed 2, whose power model did not yet carry this tree's early TX wake, and the two FEC known issues, whose failure lines had moved with the RTL; mended in 0915ba9) | all pass | `make test` |
 | `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of bab4781, 8 cores, empty HOME; after it only this README's figures and 0792357, which merges two equal port inputs of the time normalizer, whose PTP tests were run again and pass with the same figures) | 33 min 30 s (233 CPU-minutes; formal 441 s beside the tests, mutants 674 s); closing line `485 passed, 0 failed` (lint 7, elab 2, formal 20, make test 371 passed with 2 runs KNOWN, coverage 53 checks with 3 KNOWN holes, mutants 32 of 32). The run before it (d46b859, the gateway synthesis beside it for 8 minutes): 36 min 11 s, `484 passed, 3 failed` | 30 minutes (aim) | `.ci/run` |
 | RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties (`.ci/run` of bab4781) | 96.25 % (1772 / 1841); 97.37 % (3880 / 3985); 22 of 22; 13 of 16, the other three known holes (KNOWN); units under 90 % (printed, not checked): common lines 83.6 % | 90 %; 90 %; all; all | `make coverage` |
-| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway, the RTL of commit fc59d1b (before the time normalizer's port merge of 0792357): 667,183 cells, 103,629 flops, core +608.2 ps (tsu `u_rxts.xs1_q` to `d2_q`; the selector's worst +654.2 ps), host +2359.0 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0; units psfp 128,278, rxcls 139,697, tsel 95,072, txq 76,672, stats 62,837, pcs_rx 47,060, tsu 44,391 cells; sensor port (commit a9067b5, before the stream-filtering unit) 291,384 cells, 49,364 flops, core +407.7 ps, host +2402.6 ps, TX PMA +1648.3 ps, RX PMA +1321.5 ps; sensor port with the stream-filtering unit (RTL of a1ee19e, before the RTL commits after it; the first run of `make synth CFG=sensor` that reads the nested file lists): 382,006 cells, 62,879 flops, core +544.3 ps (tsu `u_rxts.xs1_q` to `d2_q`), host +2396.0 ps, TX PMA +1648.3 ps, RX PMA +1696.4 ps, psfp 61,929 cells (`syn/README.rst`) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
+| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway, the RTL of this tree (commit a043eed): 681,642 cells, 105,528 flops, core +488.0 ps (the selector's cycle timer `sw_q` through list execute), host +2337.3 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0; units rxcls 140,003, psfp 139,471, tsel 97,876, txq 76,562, stats 62,837, pcs_rx 47,060, tsu 44,657 cells; sensor port, the same RTL: 401,547 cells, 65,467 flops, core +457.0 ps (cycle timer `sw_q` into the guard band), host +2393.4 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0, psfp 65,252 and tsel 67,644 cells; earlier runs in `syn/README.rst` (gateway on fc59d1b: 667,183 cells, core +608.2 ps; sensor port on a1ee19e: 382,006 cells, core +544.3 ps) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
 
 BASE-R FEC figures (the same `.ci/run` of 2dc065c; every FEC run passed):
 
@@ -626,8 +621,7 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   fall before the output reaches the locked candidate is argued on the FEC page, not tested.
 - Random stimulus depends on the build: a seed reproduces a run only with the same sources.
 - Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative setup slack
-  in either configuration (the gateway on the RTL of fc59d1b, the sensor port on that of
-  a1ee19e; results table); after layout the slack will be smaller. With the top-level SDC's
+  in either configuration (both on the RTL of this tree; results table); after layout the slack will be smaller. With the top-level SDC's
   minimum delays of 0 (`-min`, since the integrator's hold figures are not known) the hold
   check at the top-level ports, by OpenSTA on the synthesized sensor-port netlist with ideal
   clocks and outside a make target, is negative before placement: -16.9 ps (BC) and -28.2 ps
@@ -687,9 +681,8 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   pwr and the pcs_rx without FEC were signed off with the minimum input delays at the ideal clock edge (stricter for hold
   than the current SDC). The gate-level checks (reset from X, `sensor_loopback_10g` on the
   netlist) passed on an earlier tree (a working tree on commit a6f2371) and were not
-  repeated; the gateway was synthesized on the RTL of fc59d1b, before the time normalizer's
-  port merge of 0792357, the sensor port on that of a1ee19e, before the RTL commits after it
-  (`make synth`, results table).
+  repeated; both configurations were synthesized on the RTL of this tree (`make synth`,
+  `make synth CFG=sensor`, results table).
 
 ## Repository
 
