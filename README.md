@@ -233,11 +233,11 @@ CFG=sensor` runs of commit a043eed, whose RTL is that of this tree.
 | RX start-of-frame hold against the wait of each start word from its wake pulse to the RX MAC, rate-adapter FIFO at its highest level (+100/-100 ppm), 0 and -100/+100 ppm (runs of this branch) | wait at most 21 core cycles of a hold of 36 (25G), 53 of 84 (gateway 10G), 28 of 44 (sensor port 10G): `rx_sof_hold_slack_min_cycles` 15, 31, 16 (seed 1) | slack of at least 1 cycle | `make test-pwr_sof_hold_25g`, `make test-pwr_sof_hold_10g`, `make test-sensor_pwr_sof_hold_10g` |
 | RX classifier command FIFOs under minimum frames and fragments of both contexts, discards, runts, host RX stalled with tail drops (runs of this branch) | at most 1 command in each FIFO and 1 in both together (gateway and sensor port, seeds 1, 2); no push into a full FIFO | the page's bound: 3 in both (gateway), 2 (sensor port) | `make test-preempt_rx_cmd_25g`, `make test-sensor_preempt_rx_cmd_10g` |
 | Quiesce accept time, request to accept at the ports, traffic in both directions | `quiesce_accept_cycles_max` 194 / 233 (seeds 1, 2) of a bound of 293 at 25G; 206 (race test); sensor port 10G 514 of 581 | one maximum frame time plus 100 core cycles (293 at 25G, 581 at 10G for 1518 octets) | `make test-pwr_quiesce_25g`, `make test-pwr_quiesce_race_25g`, `make test-sensor_pwr_quiesce_10g` |
-| Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer, selector grant decision, credit-based shapers, TX free-list page accounting) | 20 SymbiYosys tasks (19 unbounded proofs, the 8-page free list bounded to 22 cycles): 20 passed in the `.ci/run` of bab4781 (formal wall time 441 s; 464 s in that of d46b859); the grant proof ties the merge's return pulses low (the no-grant-in-a-return-cycle term is not proved) | all | `make formal` |
-| Mutation campaign: 30 one-line RTL faults (15 control, 15 data lines drawn by `dv/scripts/draw_mutants.sh 20261219 200` on commit ed9f045), each on a copy of the tree, run on the sensor port or a unit bench | 29 killed, 1 waived (M19, the TX timestamp time-out that no stimulus reaches), 0 equivalent, 0 survived; in the `.ci/run` of bab4781 all 30 rows and both unmutated base runs met their table result (32 passed), 674 s wall with `VG_JOBS=8` | every mutant killed, proved equivalent or waived (at most two) | `make mutants` |
-| Test runs (`.ci/run` of bab4781) | 371 passed, 0 failed; 2 runs of the known-issue tests below failed as marked (printed as KNOWN). The run before it (d46b859): 370 passed, 3 failed (`pwr_gate_random_25g` seed 2, whose power model did not yet carry this tree's early TX wake, and the two FEC known issues, whose failure lines had moved with the RTL; mended in 0915ba9) | all pass | `make test` |
-| `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of bab4781, 8 cores, empty HOME; after it only this README's figures and 0792357, which merges two equal port inputs of the time normalizer, whose PTP tests were run again and pass with the same figures) | 33 min 30 s (233 CPU-minutes; formal 441 s beside the tests, mutants 674 s); closing line `485 passed, 0 failed` (lint 7, elab 2, formal 20, make test 371 passed with 2 runs KNOWN, coverage 53 checks with 3 KNOWN holes, mutants 32 of 32). The run before it (d46b859, the gateway synthesis beside it for 8 minutes): 36 min 11 s, `484 passed, 3 failed` | 30 minutes (aim) | `.ci/run` |
-| RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties (`.ci/run` of bab4781) | 96.25 % (1772 / 1841); 97.37 % (3880 / 3985); 22 of 22; 13 of 16, the other three known holes (KNOWN); units under 90 % (printed, not checked): common lines 83.6 % | 90 %; 90 %; all; all | `make coverage` |
+| Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer, selector grant decision, credit-based shapers, TX free-list page accounting) | 20 SymbiYosys tasks (19 unbounded proofs, the 8-page free list bounded to 22 cycles): 20 passed in the `.ci/run` of b6a465f (formal wall time 796 s, beside the tests and two syntheses; 441 s in that of bab4781); the grant proof ties the merge's return pulses low (the no-grant-in-a-return-cycle term is not proved) | all | `make formal` |
+| Mutation campaign: 30 one-line RTL faults (15 control, 15 data lines drawn by `dv/scripts/draw_mutants.sh 20261219 200` on commit ed9f045), each on a copy of the tree, run on the sensor port or a unit bench | 29 killed, 1 waived (M19, the TX timestamp time-out that no stimulus reaches), 0 equivalent, 0 survived; in the `.ci/run` of b6a465f all 30 rows and both unmutated base runs met their table result (32 passed), 934 s wall with `VG_JOBS=8` | every mutant killed, proved equivalent or waived (at most two) | `make mutants` |
+| Test runs (`.ci/run` of b6a465f) | 384 passed, 0 failed; 2 runs of the known-issue tests below failed as marked (printed as KNOWN) | all pass | `make test` |
+| `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of b6a465f, 8 cores, empty HOME; `make synth` and `make synth CFG=sensor` ran beside it for its first 26 minutes; after it only README and page figures) | 53 min 48 s; closing line `498 passed, 0 failed` (lint 7, elab 2, formal 20, make test 384 passed with 2 runs KNOWN, coverage 53 checks with 3 KNOWN holes, mutants 32 of 32). The run of bab4781, with nothing beside it: 33 min 30 s | 30 minutes (aim) | `.ci/run` |
+| RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties (`.ci/run` of b6a465f) | 95.95 % (1800 / 1876); 97.28 % (3938 / 4048); 22 of 22; 13 of 16, the other three known holes (KNOWN); units under 90 % (printed, not checked): common lines 83.6 %, psfp lines 86.6 % (194 / 224) | 90 %; 90 %; all; all | `make coverage` |
 | Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway, the RTL of this tree (commit a043eed): 681,642 cells, 105,528 flops, core +488.0 ps (the selector's cycle timer `sw_q` through list execute), host +2337.3 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0; units rxcls 140,003, psfp 139,471, tsel 97,876, txq 76,562, stats 62,837, pcs_rx 47,060, tsu 44,657 cells; sensor port, the same RTL: 401,547 cells, 65,467 flops, core +457.0 ps (cycle timer `sw_q` into the guard band), host +2393.4 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0, psfp 65,252 and tsel 67,644 cells; earlier runs in `syn/README.rst` (gateway on fc59d1b: 667,183 cells, core +608.2 ps; sensor port on a1ee19e: 382,006 cells, core +544.3 ps) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
 
 BASE-R FEC figures (the same `.ci/run` of 2dc065c; every FEC run passed):
@@ -527,8 +527,10 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   tests build their own two (their package replaces the shared one, with their probe and
   checkers); every bench is built with coverage (runs about 1.42 times the CPU); long sweeps
   run on one seed. `make coverage` and `make mutants` run after `make test` (each mutant
-  builds its own bench from its copy of the tree). `.ci/run` took 33 min 30 s against the aim
-  of 30 (results table). The planted bugs outside the 30-mutant table
+  builds its own bench from its copy of the tree). `.ci/run` took 53 min 48 s on b6a465f with
+  both syntheses beside it for 26 minutes (33 min 30 s on bab4781 with nothing beside it)
+  against the aim of 30 (results table); this tree adds about 12 CPU-minutes of tests (the
+  list-switch, bank-role and stream-gate switch sweeps) and was not timed alone. The planted bugs outside the 30-mutant table
   (`dv/tests/stats/run_mutants.sh`, `dv/scripts/run_mutants_tb.py`, the power checkers'
   planted bugs in the test plan and `dv/formal/README.rst`) are run by hand.
 - Mutation campaign (`make mutants`): the copies are taken from the working tree, so a file
