@@ -529,8 +529,9 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   run on one seed. `make coverage` and `make mutants` run after `make test` (each mutant
   builds its own bench from its copy of the tree). `.ci/run` took 53 min 48 s on b6a465f with
   both syntheses beside it for 26 minutes (33 min 30 s on bab4781 with nothing beside it)
-  against the aim of 30 (results table); this tree adds about 12 CPU-minutes of tests (the
-  list-switch, bank-role and stream-gate switch sweeps) and was not timed alone. The planted bugs outside the 30-mutant table
+  against the aim of 30 (results table); this tree adds about 11 CPU-minutes of runs without
+  coverage, about 16 with it (the list-switch, bank-role and stream-gate switch sweeps), and
+  was not timed alone. The planted bugs outside the 30-mutant table
   (`dv/tests/stats/run_mutants.sh`, `dv/scripts/run_mutants_tb.py`, the power checkers'
   planted bugs in the test plan and `dv/formal/README.rst`) are run by hand.
 - Mutation campaign (`make mutants`): the copies are taken from the working tree, so a file
