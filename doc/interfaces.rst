@@ -220,8 +220,16 @@ txmm_X_ret          1    one-cycle, registered: the frame at the head of the mer
 ==================  ===  ======================================================================
 
 For a store-and-forward frame the context presents a word on every cycle once the frame has
-started (the buffer reads at about twice the line rate). A cut-through frame can run dry; the
-merge then ends it with /E/, pulses ``txmm_X_drop`` and ``txq`` counts the underrun and raises
+started (the buffer reads at about twice the line rate). The rule rests on the merge's pace:
+the merge takes words from a context no faster than the line. Over any run of cycles it takes
+at most three words more from context X than there are cycles with ``txfr_ready`` high in
+that run (two words in its lane buffer, one in its output register); the count starts again
+after a ``txmm_X_drop`` or ``txmm_X_ret`` of that context. This holds for every word taken,
+also for the rest of a frame that the merge discards after a link failure (TX MAC merge page,
+"Link failure"): it is taken at the line's pace, as if it were sent, while an express frame
+may be on the line, so both contexts can be read at the line rate at once (TX queue manager
+page, "Packet-buffer arbitration"). A cut-through frame can run dry; the merge then ends it
+with /E/, pulses ``txmm_X_drop`` and ``txq`` counts the underrun and raises
 ``TX_CT_UNDERRUN``.
 
 Merge to framer: mPacket word stream, txmm to txfr (``clk_core``, TX line section)

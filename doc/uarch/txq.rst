@@ -469,7 +469,15 @@ run at 10G only.
 A context whose frame is suspended or not yet started only prefetches and fills its FIFO from
 the cycles left over. Two contexts both inside a frame at their outputs (a preemptable frame
 suspended while an express frame runs, whose FIFO is then full) share those cycles: the one
-with fewer lines goes first, so neither falls behind the other.
+with fewer lines goes first, so neither falls behind the other. Both are read at the line rate
+at once only while the merge discards the rest of a preemptable frame after a link failure
+beside an express frame (TX MAC merge page, "Link failure"; the merge takes the discarded words
+at the line's pace). By the table, the two then need 0.46 lines per cycle with 16-octet lines
+at 10G and 0.56 on the gateway at 25G, within the 0.68 left in the long run; in a burst of
+writes (1/3 line per cycle left) the prefetch FIFOs make up the difference. This is reasoned
+from the table; the tests ``sensor_preempt_link_disc_10g``, ``preempt_link_disc_10g`` and
+``preempt_link_disc_25g`` run the case with the host writing at its full rate and the stream
+checker on.
 
 Read contexts
 -------------
