@@ -222,13 +222,16 @@ txmm_X_ret          1    one-cycle, registered: the frame at the head of the mer
 For a store-and-forward frame the context presents a word on every cycle once the frame has
 started (the buffer reads at about twice the line rate). The rule rests on the merge's pace:
 the merge takes words from a context no faster than the line. Over any run of cycles it takes
-at most three words more from context X than there are cycles with ``txfr_ready`` high in
-that run (two words in its lane buffer, one in its output register); the count starts again
-after a ``txmm_X_drop`` or ``txmm_X_ret`` of that context. This holds for every word taken,
-also for the rest of a frame that the merge discards after a link failure (TX MAC merge page,
-"Link failure"): it is taken at the line's pace, as if it were sent, while an express frame
-may be on the line, so both contexts can be read at the line rate at once (TX queue manager
-page, "Packet-buffer arbitration"). A cut-through frame can run dry; the merge then ends it
+at most eight words more from context X than there are cycles with ``ptx_col_en`` high in that
+run: two in its lane buffer, one in its output register, one for the aborting word of a
+link-failure end (taken by the framer in a cycle that may also pop a discarded word), and two
+for each of the runs before and after a discard, by which the count of ``txfr_ready`` can
+exceed that of ``ptx_col_en`` (below); in a run without a link-failure discard the excess is
+at most five. The count starts again after a ``txmm_X_drop`` or ``txmm_X_ret`` of that
+context. The rest of a frame that the merge discards after a link failure (TX MAC merge page,
+"Link failure") is taken at the line's pace, one word in each cycle with ``ptx_col_en`` high,
+as if it were sent, while an express frame may be on the line, so both contexts can be read
+at the line rate at once (TX queue manager page, "Packet-buffer arbitration"). A cut-through frame can run dry; the merge then ends it
 with /E/, pulses ``txmm_X_drop`` and ``txq`` counts the underrun and raises
 ``TX_CT_UNDERRUN``.
 
@@ -337,7 +340,9 @@ reaction sends them; the line keeps this while TXFR is closed. /S/ only in lane 
 ``ptx_col_en`` (pcs_tx, registered): the TX line section advances. At 25G it is high on nearly
 every cycle, at 10G on about 2 cycles in 5; it is made from the fill level of the core-to-PMA
 block FIFO. pcs_tx keeps its own registered copies for its encoder stages and FIFO write, so
-the port register drives only the framer (which registers its own copies per stage group).
+the port register drives only the framer (which registers its own copies per stage group), the
+time-stamp unit and the merge (which paces its link-failure discard with it: TX MAC merge page,
+"Link failure"; ``txfr_ready`` cannot pace it, being high only inside an mPacket).
 
 Timestamp phase return (pcs_tx to tsu, ``clk_core`` through ``vg_cdc_handshake``):
 ``ptx_ts_valid``, ``ptx_ts_phase[6:0]`` (bit position of the first bit of the marked block

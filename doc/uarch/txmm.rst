@@ -105,6 +105,8 @@ txmm_st_vec                       out  8      0
 **mPacket stream to txfr**
 txmm_valid                        out  1      word valid (register)
 txfr_ready                        in   1      framer takes the word
+ptx_col_en                        in   1      pcs_tx register: the TX line section advances; paces
+                                                 the discard after a link failure ("Link failure")
 txmm_data                         out  64
 txmm_nbytes                       out  4
 txmm_sop                          out  1
@@ -390,16 +392,16 @@ merge's clock is stopped still restarts verification (power page, "Clock gating"
   continuation mPacket (SMD-C, frag_count) of that one word with ``txmm_eop``, ``txmm_final`` 1
   and ``txmm_err``, so the framer ends it with /E/ instead of an FCS and closes the preemptable
   CRC context; the receiver discards the reassembly (the RX MAC discards an open reassembly on the
-  link loss anyway). The rest of the frame is then discarded by the merge at the line's pace:
-  the preemptable lane pops one word in each cycle with ``txfr_ready`` high, up to and including
-  the frame's eof word, and ``txmm_pre_done`` pulses for the frame when its eof word is popped
-  (or with the sent word if that was its eof). The context sees an ordinary stream taken to its
-  end at the rate of a frame being sent, beside any express frame that the line carries
-  meanwhile, so its no-gap rule holds (Unit-to-unit interfaces page, "Read-context word
-  streams, txq to txmm"), the frame's pages return as usual and nothing is counted as an
-  underrun. A new preemptable frame starts after the discard, as late as if the rest had been
-  sent. The end is a
-  ``VG_STM_LINK_ABORT`` event (statistics counter ``MM_LINK_ABORT``).
+  link loss anyway). The rest of the frame is then discarded by the merge at the line's pace: the
+  preemptable lane pops one word in each cycle with ``ptx_col_en`` high (the line section's column
+  enable from pcs_tx, which runs whether or not the line carries an mPacket; ``txfr_ready`` is
+  high only inside one), up to and including the frame's eof word, and ``txmm_pre_done`` pulses
+  for the frame when its eof word is popped (or with the sent word if that was its eof). The
+  context sees an ordinary stream taken to its end at the rate of a frame being sent, beside any
+  express frame that the line carries meanwhile, so its no-gap rule holds (Unit-to-unit interfaces
+  page, "Read-context word streams, txq to txmm"), the frame's pages return as usual and nothing
+  is counted as an underrun. A new preemptable frame can start once the discard has ended (its eof
+  word popped). The end is a ``VG_STM_LINK_ABORT`` event (statistics counter ``MM_LINK_ABORT``).
 * A preemptable frame in progress (not suspended) and express frames are not touched: the
   framer's RS fault reaction decides what the line carries during a fault (TX framer page).
 * ``MERGE_EN`` or ``VERIFY_DIS`` changing does not end a suspended frame: it is resumed and
@@ -437,9 +439,10 @@ Latency and throughput
 * A word pushed into a lane buffer at an edge is in the output register one edge later when the
   output register is free (two cycles from ``txq_X_valid`` to ``txmm_valid`` on an idle merge;
   the sof word of a frame moves when its successor is pushed, the cycle after it arrives).
-* Pace: the merge takes words from a read context no faster than ``txfr_ready`` (at most three
-  words ahead of its count: lane buffer and output register; Unit-to-unit interfaces page,
-  "Read-context word streams, txq to txmm"), also while it discards after a link failure.
+* Pace: the merge takes words from a read context no faster than the line: at most eight words
+  ahead of the count of ``ptx_col_en`` cycles over any run (five without a link-failure discard
+  in it; Unit-to-unit interfaces page, "Read-context word streams, txq to txmm"), also while it
+  discards after a link failure.
 * One word per cycle inside every mPacket. Between mPackets the merge adds no cycle: the next
   mPacket's first word loads in the cycle the previous last word is taken if it is already
   movable. A resume needs no extra cycle either: the suspended lane keeps two words.
