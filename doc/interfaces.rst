@@ -208,6 +208,13 @@ txq_X_len           14   frame length without FCS on every word, all ones if unk
 txmm_X_drop         1    one-cycle: the merge ended the current frame early (underrun); the
                          context discards the frame's remaining words itself and does not
                          present them
+txmm_pre_abort      1    one-cycle, registered, preemptable context only: the merge ended the
+                         frame in progress after a link failure (TX MAC merge page, "Link
+                         failure"); the context discards the frame's remaining words itself and
+                         does not present them, as for a drop, but counts no underrun and raises
+                         no interrupt. Only while the frame's eof word has not been taken;
+                         ``txmm_pre_ready`` is low from the abort decision to this pulse, so no
+                         word of the frame is taken in its cycle
 txmm_X_start        1    one-cycle, registered: the merge loaded the first word of a frame of
                          context X (its first mPacket) into its output register; the frame is
                          on the line. One pulse per frame, in the context's order
@@ -221,17 +228,13 @@ txmm_X_ret          1    one-cycle, registered: the frame at the head of the mer
 
 For a store-and-forward frame the context presents a word on every cycle once the frame has
 started (the buffer reads at about twice the line rate). The rule rests on the merge's pace:
-the merge takes words from a context no faster than the line. Over any run of cycles it takes
-at most eight words more from context X than there are cycles with ``ptx_col_en`` high in that
-run: two in its lane buffer, one in its output register, one for the aborting word of a
-link-failure end (taken by the framer in a cycle that may also pop a discarded word), and two
-for each of the runs before and after a discard, by which the count of ``txfr_ready`` can
-exceed that of ``ptx_col_en`` (below); in a run without a link-failure discard the excess is
-at most five. The count starts again after a ``txmm_X_drop`` or ``txmm_X_ret`` of that
-context. The rest of a frame that the merge discards after a link failure (TX MAC merge page,
-"Link failure") is taken at the line's pace, one word in each cycle with ``ptx_col_en`` high,
-as if it were sent, while an express frame may be on the line, so both contexts can be read
-at the line rate at once (TX queue manager page, "Packet-buffer arbitration"). A cut-through frame can run dry; the merge then ends it
+the merge takes words from a context no faster than the line, and never reads two contexts
+at the line rate at once. Over any run of cycles it takes at most three words more from
+context X than there are cycles with ``txfr_ready`` high in that run (two in its lane buffer,
+one in its output register); the count starts again after a ``txmm_X_drop``, ``txmm_X_ret``
+or ``txmm_pre_abort`` of that context. A suspended preemptable frame ended after a link
+failure is not read to its end: the merge sends one word of it and pulses ``txmm_pre_abort``,
+and the context discards the rest itself (TX MAC merge page, "Link failure"). A cut-through frame can run dry; the merge then ends it
 with /E/, pulses ``txmm_X_drop`` and ``txq`` counts the underrun and raises
 ``TX_CT_UNDERRUN``.
 
@@ -299,7 +302,8 @@ pwr_link_ok           1    pwr level to txmm, registered: the link is up (``prx_
 pwr_mm_link_chg       1    pwr to txmm: a change of ``pwr_link_ok`` held in an ungated register
                            until TXMM runs, one cycle in the merge's clock; verification restarts
                            (TX MAC merge page, "Link failure")
-txmm_pre_done         1    the same for the preemptable context (the frame's final fragment)
+txmm_pre_done         1    the same for the preemptable context (the frame's final fragment, or
+                           its aborting word after a link failure)
 ====================  ===  ====================================================================
 
 tsel keeps, per context, the classes of the frames it has granted and txmm has not finished
@@ -340,9 +344,8 @@ reaction sends them; the line keeps this while TXFR is closed. /S/ only in lane 
 ``ptx_col_en`` (pcs_tx, registered): the TX line section advances. At 25G it is high on nearly
 every cycle, at 10G on about 2 cycles in 5; it is made from the fill level of the core-to-PMA
 block FIFO. pcs_tx keeps its own registered copies for its encoder stages and FIFO write, so
-the port register drives only the framer (which registers its own copies per stage group), the
-time-stamp unit and the merge (which paces its link-failure discard with it: TX MAC merge page,
-"Link failure"; ``txfr_ready`` cannot pace it, being high only inside an mPacket).
+the port register drives only the framer (which registers its own copies per stage group) and
+the time-stamp unit.
 
 Timestamp phase return (pcs_tx to tsu, ``clk_core`` through ``vg_cdc_handshake``):
 ``ptx_ts_valid``, ``ptx_ts_phase[6:0]`` (bit position of the first bit of the marked block

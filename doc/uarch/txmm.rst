@@ -48,6 +48,9 @@ txq_X_tscmd                       in   2      timestamp command
 txq_X_tsid                        in   8      timestamp ID
 txq_X_len                         in   14     frame length without FCS, all ones if unknown
 txmm_X_drop                       out  1      one cycle: frame ended early by underrun
+txmm_pre_abort                    out  1      register, one cycle: the suspended preemptable frame
+                                              was ended after a link failure; the context
+                                              discards its rest ("Link failure")
 txmm_X_start                      out  1      register, one cycle: the first word of a frame of
                                               this context (its first mPacket) was loaded into
                                               the output register ("Pause at the frame start")
@@ -105,8 +108,6 @@ txmm_st_vec                       out  8      0
 **mPacket stream to txfr**
 txmm_valid                        out  1      word valid (register)
 txfr_ready                        in   1      framer takes the word
-ptx_col_en                        in   1      pcs_tx register: the TX line section advances; paces
-                                                 the discard after a link failure ("Link failure")
 txmm_data                         out  64
 txmm_nbytes                       out  4
 txmm_sop                          out  1
@@ -392,16 +393,18 @@ merge's clock is stopped still restarts verification (power page, "Clock gating"
   continuation mPacket (SMD-C, frag_count) of that one word with ``txmm_eop``, ``txmm_final`` 1
   and ``txmm_err``, so the framer ends it with /E/ instead of an FCS and closes the preemptable
   CRC context; the receiver discards the reassembly (the RX MAC discards an open reassembly on the
-  link loss anyway). The rest of the frame is then discarded by the merge at the line's pace: the
-  preemptable lane pops one word in each cycle with ``ptx_col_en`` high (the line section's column
-  enable from pcs_tx, which runs whether or not the line carries an mPacket; ``txfr_ready`` is
-  high only inside one), up to and including the frame's eof word, and ``txmm_pre_done`` pulses
-  for the frame when its eof word is popped (or with the sent word if that was its eof). The
-  context sees an ordinary stream taken to its end at the rate of a frame being sent, beside any
-  express frame that the line carries meanwhile, so its no-gap rule holds (Unit-to-unit interfaces
-  page, "Read-context word streams, txq to txmm"), the frame's pages return as usual and nothing
-  is counted as an underrun. A new preemptable frame can start once the discard has ended (its eof
-  word popped). The end is a ``VG_STM_LINK_ABORT`` event (statistics counter ``MM_LINK_ABORT``).
+  link loss anyway). ``txmm_pre_done`` pulses for the frame with that word: the frame ends there.
+  The rest of the frame is not read: if its eof word has not yet been taken from the context,
+  ``txmm_pre_abort`` pulses in the cycle after the word is loaded, and the context discards the
+  frame's remaining words itself and returns its pages, as after a drop, without counting an
+  underrun (TX queue manager page, "Frames the merge ended early"); if the eof word is already in
+  the lane, no pulse is sent. Either way the frame's words left in the lane (at most two) are
+  discarded as stale words. ``txmm_pre_ready`` is low while the abort flag is set and in the cycle
+  of ``txmm_pre_abort``, so the lane takes no word of the frame after the decision and the pulse
+  never meets the transfer of its eof word. Reading the rest to its end instead would read both
+  contexts at the line rate at once (an express frame is on the line meanwhile), which the buffer
+  port does not carry in every configuration (TX queue manager page, "Packet-buffer arbitration").
+  The end is a ``VG_STM_LINK_ABORT`` event (statistics counter ``MM_LINK_ABORT``).
 * A preemptable frame in progress (not suspended) and express frames are not touched: the
   framer's RS fault reaction decides what the line carries during a fault (TX framer page).
 * ``MERGE_EN`` or ``VERIFY_DIS`` changing does not end a suspended frame: it is resumed and
@@ -418,8 +421,9 @@ words wait in the lane buffer and the context's prefetch FIFO, and a continuatio
 when the successor rule holds.
 
 ``txmm_exp_done`` / ``txmm_pre_done`` pulse (registered, the cycle after) when the eof word of
-a frame of that context is moved to the output register, or the frame is ended by underrun: one
-pulse per frame in grant order. A cut is not a done.
+a frame of that context is moved to the output register, or the frame is ended by underrun or
+by a link failure (its aborting word loaded): one pulse per frame in grant order. A cut is not
+a done.
 
 Statistics events
 -----------------
@@ -439,10 +443,10 @@ Latency and throughput
 * A word pushed into a lane buffer at an edge is in the output register one edge later when the
   output register is free (two cycles from ``txq_X_valid`` to ``txmm_valid`` on an idle merge;
   the sof word of a frame moves when its successor is pushed, the cycle after it arrives).
-* Pace: the merge takes words from a read context no faster than the line: at most eight words
-  ahead of the count of ``ptx_col_en`` cycles over any run (five without a link-failure discard
-  in it; Unit-to-unit interfaces page, "Read-context word streams, txq to txmm"), also while it
-  discards after a link failure.
+* Pace: the merge takes words from a read context no faster than ``txfr_ready`` (at most three
+  words ahead of its count: lane buffer and output register; Unit-to-unit interfaces page,
+  "Read-context word streams, txq to txmm"); it reads one context at a time at the line rate
+  (a link-failure end reads no more of the frame: ``txmm_pre_abort``).
 * One word per cycle inside every mPacket. Between mPackets the merge adds no cycle: the next
   mPacket's first word loads in the cycle the previous last word is taken if it is already
   movable. A resume needs no extra cycle either: the suspended lane keeps two words.
@@ -625,7 +629,8 @@ The whole unit runs on the TXMM gated clock (power page, "Clock gating").
   and returns while TXMM is closed still restarts verification. ``rxm_pause`` needs no wake
   term: a frame waiting in a lane keeps the merge open (the lanes are not empty), and a word
   presented by a context is a wake term.
-* One-cycle outputs (``txmm_X_drop``, ``txmm_X_done``, ``txmm_X_start``, ``txmm_X_ret``,
+* One-cycle outputs (``txmm_X_drop``, ``txmm_pre_abort``, ``txmm_X_done``, ``txmm_X_start``,
+  ``txmm_X_ret``,
   statistics records) are zero while
   the unit is idle, so none is held while the clock stops; while TXMM runs, TSEL, TXQ_CORE
   (through TSEL), TXFR and STATS run too (wake table), so each pulse is seen once.

@@ -140,6 +140,8 @@ txq_X_tscmd                    out  2
 txq_X_tsid                     out  8
 txq_X_len                      out  14
 txmm_X_drop                    in   1
+txmm_pre_abort                 in   1             preemptable context only: a link-failure end
+                                                  ("Frames the merge ended early")
 txmm_X_start                   in   1             one cycle: the merge started the context's
                                                   oldest frame that had not started
 txmm_X_ret                     in   1             one cycle: return every frame that has not
@@ -451,7 +453,7 @@ HOST_DW, buffer   ``BPL``  host      writer, at    context read by    left to th
 
 The merge takes words from one context at a time, so the context it reads gets every cycle the
 writer leaves. With ``BPL`` 2 or 4 that is at least 0.68 lines per cycle in the long run, and
-in a burst of writes from a full host FIFO (at most 16 beats) at least 1/3 line per cycle,
+in a burst of writes from a full host FIFO at least 1/3 line per cycle,
 which its prefetch FIFO (4 lines) covers: the buffer port carries 25G line rate on either
 buffer size. With ``HOST_DW`` 64 the host itself carries only 16 Gb/s: the buffer port is not
 the limit then, but at 25G the average TX rate is at most 16 Gb/s, and a cut-through frame of
@@ -469,15 +471,20 @@ run at 10G only.
 A context whose frame is suspended or not yet started only prefetches and fills its FIFO from
 the cycles left over. Two contexts both inside a frame at their outputs (a preemptable frame
 suspended while an express frame runs, whose FIFO is then full) share those cycles: the one
-with fewer lines goes first, so neither falls behind the other. Both are read at the line rate
-at once only while the merge discards the rest of a preemptable frame after a link failure
-beside an express frame (TX MAC merge page, "Link failure"; the merge takes the discarded words
-at the line's pace). By the table, the two then need 0.46 lines per cycle with 16-octet lines
-at 10G and 0.56 on the gateway at 25G, within the 0.68 left in the long run; in a burst of
-writes (1/3 line per cycle left) the prefetch FIFOs make up the difference. This is reasoned
-from the table; the tests ``sensor_preempt_link_disc_10g``, ``preempt_link_disc_10g`` and
-``preempt_link_disc_25g`` run the case with the host writing at its full rate and the stream
-checker on.
+with fewer lines goes first, so neither falls behind the other. The merge never reads both at
+the line rate at once: a suspended preemptable frame ended after a link failure is not read to
+its end (``txmm_pre_abort``, "Frames the merge ended early"). Two contexts at 25G would need
+0.56 lines per cycle by the table, and with short host frames the writer leaves less than that
+(below).
+
+Frames with an odd number of beats write their last line after one beat, so short frames raise
+the writer's rate above ``0.64 / BPL``: with one- or three-beat frames on queues that alternate
+(one queue alone waits for its room flags) about 0.5 to 0.55 lines per cycle with ``BPL`` 2,
+limited by the spare page refill (one page per two cycles) and the host rate. A single context
+at 25G (0.28) still has at least 0.45 left in the long run and 1/3 in a burst. A burst from a
+full host FIFO (16 entries on the gateway, 8 on the sensor port) lasts about the FIFO's depth
+divided by 0.36 cycles while the host keeps sending. These figures are reasoned from the
+pipeline, not measured by a make target.
 
 Read contexts
 -------------
@@ -613,10 +620,20 @@ taken into its lane were charged to the class's shaper once already (a few words
 transmission selector page). Returns happen only when a frame of a paused class reaches the
 head of a lane.
 
+Frames the merge ended early
+----------------------------
+
 Underrun (``txmm_X_drop``): it is an event (``VG_STQ_CT_UNDERRUN``, ``TX_CT_UNDERRUN``); the context
 drops the FIFO lines of that frame (frame tag) and, if still walking that frame, stops reading
 the buffer and only follows the writer's progress, returning each page as above, until the
 frame's end.
+
+Link-failure end (``txmm_pre_abort``, preemptable context only): the merge ended a suspended
+frame after a link failure (TX MAC merge page, "Link failure"). The context discards the rest
+of the frame exactly as after an underrun (its FIFO lines dropped, the walk continued without
+reads, every page returned) but counts nothing and raises no interrupt: the merge counts the
+end (``MM_LINK_ABORT``). The merge cuts only a frame whose length is known at its first word,
+so every page of it has been written and the walk follows pages already linked.
 
 Latencies
 ---------
@@ -717,6 +734,7 @@ over ``pwr_max_len``, started cut-through   truncated before that beat, ``err`` 
 needs more than ``min(limit, NP)`` pages,   dropped, rest discarded                      LIMIT
 not started
 underrun (``txmm_X_drop``)                  rest of the frame discarded by the context   CT_UNDERRUN
+link-failure end (``txmm_pre_abort``)       rest of the frame discarded by the context   (none)
 datapath reset released in the middle of a  beats up to and including the next TLAST     TAIL
 host frame                                  discarded on the host side
 ==========================================  ===========================================  =============
@@ -902,7 +920,7 @@ instead of starting its crossing there; the rest of the read side is on the TXQ_
   return, take or drop event pending; the free list has its spare or nothing to load and no head
   load; the queue manager has no reload running or queued; both contexts hold no frame (walked
   or parked), no line in the prefetch FIFO or in flight, no page return and no return to a
-  queue; no grant, underrun drop, start or return pulse or register access arrives, no interrupt event, statistics record or pending underrun record, no tail
+  queue; no grant, underrun drop, link-failure end, start or return pulse or register access arrives, no interrupt event, statistics record or pending underrun record, no tail
   pulse; the registered maximum length has settled; all of it for 3 cycles in a row
   (``CORE_QUIET``: the flag input is 1 in the third of them), so that the registers that follow
   others (occupancy and room flags, free count, cut-through admission compare, the pages of
