@@ -1632,7 +1632,7 @@ pipeline on top.
        switches at d = 40 to 66 and the traffic phase pass. CPU seconds of these runs
        (``dv/scripts/run_all.sh`` as ``make test-<name>`` runs it, machine load 5 to 7 on
        8 cores): 156, 116 and 110; about half of it is the new start after each failing switch.
-       On commit ``7f6cdc2`` (this tree's selector mends; ``VG_COVERAGE=0``)
+       On commit ``7f6cdc2`` (with the selector mends of ``a322d32``; ``VG_COVERAGE=0``)
        ``gcl_switch_early_25g`` and ``gcl_switch_early_10g`` pass (105 and 77 s);
        ``sensor_gcl_switch_early_10g`` failed at one of the 27 operational-bank points with
        every read's entry index inside the model's and ``GCL_LATE`` 0: the first four reads

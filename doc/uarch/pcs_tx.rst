@@ -317,7 +317,8 @@ its sync header (P0, P1)
 
 Measured by ``make test-tx_ct_latency`` (host edge of the first beat to the PMA edge that samples
 the word with the start block's sync header, 48 frames on an idle line at every clock phase,
-``TXQ_CT_THRESH`` one line, equal clocks): seed 1 27.63 to 29.11 cycles (average 28.28),
+``TXQ_CT_THRESH`` one line, equal clocks; on the RTL of fb5f7b5): seed 1 27.63 to 29.11 cycles
+(average 28.28),
 seed 2 27.63 to 29.35 (average 28.46), seed 3 27.48 to 28.93 (average 28.26); the
 ``PTX_STATUS`` level read before each frame was 8 to 9 blocks. The target is met at equal
 clocks; no make target runs that test with the core clock faster, where the design estimate
@@ -381,7 +382,8 @@ synchronizer edges and the unpack), about 30 cycles (a design estimate). The bou
 it is presented 42 cycles after that edge; with back-to-back 64-octet frames, all timestamped,
 at -100 and +100 ppm, the worst return measured was 8 core cycles at 25G and 12 at 10G
 (``make test-ptp_ts_ret_25g``, ``make test-ptp_ts_ret_pma_fast_25g``, ``make
-test-ptp_ts_ret_10g``, ``make test-ptp_ts_ret_pma_fast_10g``, seed 1). A head that arrives later than the delay leaves at once and its time is late by
+test-ptp_ts_ret_10g``, ``make test-ptp_ts_ret_pma_fast_10g``, seed 1, on the RTL of ed9f045).
+A head that arrives later than the delay leaves at once and its time is late by
 the excess. The hold never fills: marked blocks are at least eight blocks apart (7.7 core
 cycles at 25G), so at most six are in the delay and the return. A synchronizer flop that
 resolves late (a pop close to a core edge, in silicon only) makes that record one cycle late.

@@ -383,7 +383,7 @@ Rules where the sections above leave a choice (they bind the RTL and the power t
   rate-adapter FIFO at its highest level (partner +100 ppm, core -100 ppm) and at 0 and
   -100/+100 ppm: at most 21 of 36 (gateway at 25G), 53 of 84 (gateway at 10G) and 28 of 44
   (sensor port) cycles (``make test-pwr_sof_hold_25g``, ``make test-pwr_sof_hold_10g``,
-  ``make test-sensor_pwr_sof_hold_10g``, seed 1).
+  ``make test-sensor_pwr_sof_hold_10g``, seed 1, on the RTL of ed9f045).
 
   The first word of the frame thus reaches a running RX MAC whatever ``PWR_CG_HOLD`` is, and in
   DRAIN and QUIESCED, where the hold is skipped; from then on the RX MAC's idle flag keeps it

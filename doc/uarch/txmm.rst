@@ -508,7 +508,8 @@ frames; a verify or respond mPacket delays an express frame only after its 4095-
 octets plus its IPG and preamble, about 11 cycles).
 
 The merge's own share is the 2-cycle switch. Measured on the line by ``make
-test-preempt_latency_25g`` (seed 1, the express frame's TLAST to its start block, every word
+test-preempt_latency_25g`` on the RTL of 5e3202a (commit e2099ea; seed 1, the express frame's TLAST
+to its start block, every word
 offset of the 1518-octet preemptable frame, store-and-forward express frames,
 ``ADD_FRAG_SIZE`` 0 only): 27.32 min, 30.61 avg, 38.82 max core cycles, against the target of
 at most 40; on an idle line 27.42 cycles. Only seed 1 was run, at equal clocks. The test counts from
@@ -560,11 +561,12 @@ edge  event                                                                     
       gearbox, about 9 to 10 by the FIFO level and the clock phase)
 ====  =========================================================================  ===========
 
-Total about 38 cycles (``make test-preempt_latency_ct_25g``, seed 1: max 38.13 at offset 153;
+Total about 38 cycles (``make test-preempt_latency_ct_25g``, seed 1 on the RTL of 5e3202a,
+commit 3f8305bf: max 38.13 at offset 153;
 min 27.44, avg 30.73 over every offset, against the target of at most 40). A first beat a
 fraction of a cycle earlier makes the last legal cut, and the express frame starts 30 to 31
 cycles after it. The two txq
-steps at edges 10 to 14 were 2 cycles longer before: the read context held a cut-through
+steps at edges 10 to 14 were 2 cycles longer before 5e3202a: the read context held a cut-through
 frame whose done came with its take as a store-and-forward frame (both lines in the prefetch
 FIFO before ``txq_X_valid``), and the first line waited for one more read of the streaming
 preemptable context; the express frame then became ready 3 cycles after the last legal cut

@@ -678,7 +678,8 @@ granted request to word at ``txq_exp_valid``   3           3           3
 The requirement is at most 32 core cycles from the first AXI4-Stream beat to the first 66-bit
 block, for the whole chip. The chip figure is measured by ``make test-tx_ct_latency`` (host
 edge of the first beat to the PMA edge of the block with /S/, 48 frames at every clock phase,
-``TXQ_CT_THRESH`` one line), gateway: on seed 2, 27.39 to 29.17 cycles (average 28.20), within
+``TXQ_CT_THRESH`` one line), gateway: on seed 2 on the RTL of 5e3202a (commit e2099ea), 27.39
+to 29.17 cycles (average 28.20), within
 the target on that run (seeds 1 and 3: README, results table). The rest of the path
 (merge, framer, PCS transmit FIFO, which held 8 to 9 blocks in that run) is outside this unit.
 With a threshold of 64 octets (30.48 to 32.30 cycles, average 31.39, in the same run) the link

@@ -150,7 +150,7 @@ make mutants
   `make list-tests` lists them. Every test on `tb_vg_top` (top, RX path, flow control,
   preemption, power) shares one build per configuration through one test package (33 benches
   in all, 47 before; `dv/tests/README.rst`, "Top-level benches"); every bench is built with
-  coverage (1.42 times the CPU time of a run without, measured on `ptp_ts_25g`).
+  coverage (1.42 times the CPU time of a run without, measured on `ptp_ts_25g`, commit ded1187).
 - `make elab`: Yosys (`read_slang`) elaborates both configurations and fails on any latch,
   combinational loop, undriven or multiply driven net.
 - `make formal`: every SymbiYosys task in `dv/formal` (synchronous FIFO, asynchronous FIFO
@@ -186,59 +186,59 @@ zlib. `.ci/run` installs the Debian and PyPI packages; the EDA tools come with t
 ## Measured results
 
 Gateway configuration at 25G unless a row says otherwise. Each figure is printed by the test
-as a `METRIC` line (`doc/testplan.rst` lists them all). Most test figures below were checked
-against the logs of one run of `.ci/run` on a clean clone of commit 2dc065c, on an 8-core
-machine; the RTL has changed since, and rows that name another commit, "this branch" or
-"earlier tree" were not re-measured there. The `.ci/run` of commit 275415f (the RTL of a1ee19e
-below) ran every test again and passed them except the
+as a `METRIC` line (`doc/testplan.rst` lists them all). Each figure names the commit whose
+RTL it was measured on. The figures marked 2dc065c were checked against the logs of one run
+of `.ci/run` on a clean clone of commit 2dc065c, on an 8-core machine; the RTL has changed
+since, and figures that name another commit were not re-measured there. The `.ci/run` of
+commit 275415f (the RTL of a1ee19e) ran every test again and passed them except the
 two known issues below; its logs give figures close to those of the table but not the same
 in every row (for example quiesce accept 199 / 217 of 293 and 522 of 581, `tx_linerate_util`
 0.99997 / 1.00000, express start max 38.80), and only the rows that name it were taken from
 it. The synthesis figures of both configurations are from `make synth` and `make synth
-CFG=sensor` runs of commit a043eed, whose RTL is that of this tree.
+CFG=sensor` runs on the RTL of commit a043eed.
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| TX line, back-to-back 64..9216-octet frames, all 8 classes | `tx_linerate_util` 0.99999 / 1.00000, `tx_ipg_avg_octets` 11.998 / 11.998 octets (seeds 1, 2) | full line rate, 12-octet average IPG | `make test-tx_linerate_25g` |
-| TX line with the gate control list running (12 entries of 1 to 2000 ns, all gates open), the guard band active and four shapers at an idleSlope of the port rate, back-to-back 64..9216-octet frames | `tx_linerate_util` 1.00001, `tx_ipg_avg_octets` 11.998 octets, `GCL_LATE` 0 (seed 1) | full line rate, 12-octet average IPG | `make test-tx_linerate_sched_25g` |
-| RX to host with TX running, every filter outcome, 64..9216 octets | `rx_linerate_util` 1.000, host RX 24.67 Gb/s | no loss at full line rate | `make test-rx_linerate_25g` |
-| TX and RX at once through the SerDes loopback | `tx_line_avg_ipg` 12.000 octets, `tx_line_utilization` 100.0 %, host RX 24.11 Gb/s | full line rate both ways | `make test-loopback_linerate` |
-| PCS blocks per block slot at 25G, TX and RX | 1.00000 / 1.00000 (seeds 1-3) | 1 | `make test-pcs_linerate_25g` |
-| Cut-through express latency, first beat taken to first 66-bit block at the PMA interface, clock gating on as the driver's `vg_init` sets it (`PWR_CG_EN` every gate, `PWR_CG_HOLD` 0x10), each frame into an idle port with every gate closed, `TXQ_CT_THRESH` one buffer line (runs of the change's branch) | max 29.14, min 27.30, avg 28.20 core cycles (seed 1, 120 frames); seeds 2 and 3 run apart: max 29.20, 29.10 | at most 32 core cycles | `make test-tx_ct_latency_cg_25g` |
-| The same with gating off (reset settings; runs of the change's branch) | max 28.99 / 29.08 / 29.29 core cycles (3 seeds) | at most 32 core cycles | `make test-tx_ct_latency` |
-| Express start while a 1518-octet preemptable frame is on the line, every word offset of the preemptable frame (store-and-forward express, `ADD_FRAG_SIZE` 0) | `preempt_express_latency_cycles` min 27.3, avg 30.6, max 38.8 core cycles; `preempt_offsets_reached` 191/191 (seed 1) | within 40 core cycles | `make test-preempt_latency_25g` |
-| TX two-step timestamps against the SerDes model, all 32 gearbox phases, 100 ppm | 25G 0.683, 10G 0.685, sensor port 10G 0.686 core cycles worst; completions 0.676 / 0.611 | within one core cycle | `make test-ptp_ts_25g`, `make test-ptp_ts_10g`, `make test-sensor_ptp_ts_10g`, `make test-ptp_cpl_25g` |
-| TX phase-record return with back-to-back 64-octet frames, all two-step, every TX gearbox phase (runs of this branch, not of `.ci/run`) | worst return 8 core cycles at 25G, 12 at 10G (PMA -100 and +100 ppm; slot 41); PCS TX FIFO write-side level of a marked block at most 10 / 9 blocks (25G, -100 / +100 ppm), 11 (10G); closest marked pops 9 core cycles at 25G, 24 at 10G (back to back); timestamps 0.691 / 0.684 (25G), 0.686 / 0.689 (10G) core cycles worst; every record presented 42 cycles after its pop | return within the slot; timestamps within one core cycle | `make test-ptp_ts_ret_25g`, `make test-ptp_ts_ret_pma_fast_25g`, `make test-ptp_ts_ret_10g`, `make test-ptp_ts_ret_pma_fast_10g` |
-| RX timestamps against the SerDes model, all 66 bit offsets and 64 RX word phases, 100 ppm | 25G 0.660, 10G 0.685, sensor port 10G 0.665 core cycles worst | within one core cycle | the same |
-| One-step updates (residence modulo one second from the reserved-field ingress time, Sync origin), the same frame's completion and zlib FCS | 25G 0.849 / 0.761 (seeds 1, 2), 10G 0.843 core cycles worst; 142 / 134 / 140 updated frames each equal to the model's frame for its completion (29 / 27 / 30 origin Syncs, 39 / 44 / 72 with egress below ingress across a seconds boundary) | within one core cycle | `make test-ptp_onestep_25g`, `make test-ptp_onestep_10g` |
-| First one-step timestamp after each kind of datapath reset at 10G (power-on, soft reset, each external datapath reset), alone or behind a first two-step frame (runs of the change's branch) | worst 2.111 / 1.141 ns (gateway, seeds 1, 2), 1.248 / 1.914 ns (sensor port); `ts_tx_err_max` 0.827 / 0.722 and 0.689 / 0.783 core cycles | within one core cycle | `make test-ptp_onestep_reset_10g`, `make test-sensor_ptp_onestep_reset_10g` |
-| One-step timestamps with BASE-R FEC, the /S/ block at all 32 FEC block positions (runs of the change's branch) | 10G 0.820 (gateway), 0.875 (sensor port) core cycles worst; 25G 1.304 (-3.338 ns at positions 20 and 21, the k = n case of the 25G estimate: within one core cycle plus the one-step completion's dropped fraction of a nanosecond) | within one core cycle (plus the dropped fraction) | `make test-ptp_onestep_fec_10g`, `make test-sensor_ptp_onestep_fec_10g`, `make test-ptp_onestep_fec_25g` |
-| PTP clock steps and sets: about 327 steps of both signs with and without a borrow or carry, offsets at both ends of their range, the clock at both ends of the second (runs of the change's branch) | every cycle's time equal to the clock model | exact | `make test-ptp_step_25g`, `make test-sensor_ptp_step_10g` |
-| Express start behind a 1518-octet preemptable frame in the other modes, every word offset (seed 1 each) | cut-through express, from the first beat: min 27.44, avg 30.73, max 38.13 core cycles (offset 153, where the frame is left uncut); `ADD_FRAG_SIZE` 1 / 2 / 3 (store-and-forward): max 39.09 / 47.33 / 55.09, every step at least 1.18 cycles inside the bound of its offset | 40 core cycles (cut-through); 40 plus the words of the longer minimum fragment not yet sent (`ADD_FRAG_SIZE` 1 to 3) | `make test-preempt_latency_ct_25g`, `make test-preempt_latency_afs1_25g` .. `afs3_25g` |
-| Express frame behind a verify or respond mPacket, swept over its start | verify max 32.58, respond max 35.59 core cycles; 18 and 6 steps waited behind the started mPacket (seed 1) | 40 plus one verify mPacket with its gap (50.875) | `make test-preempt_vr_wait_25g` |
-| TX line with preemption running (1200 frames, a third express, 218 cut) | `preempt_linerate_util` 1.00000 (fragment overheads and 12-octet IPG counted as used), no gap over 15 octets (seed 1) | at least 0.999 | `make test-preempt_linerate_25g` |
-| Verification restart on a link failure (lock loss, hi_ber, remote fault) and on `MERGE_EN` / `VERIFY_DIS` toggles, under preemption traffic | SUCCEEDED again at most 1333 / 1553 (25G) and 4178 / 3525 (10G) core cycles after the link returned (seeds 1 / 2), no cut before it; 6 frames ended with /E/ per run (5 to 6 of them seen suspended by the test), equal to `MM_LINK_ABORT`; smallest gap 9 octets | restart after every failure (IEEE 802.3 Clause 99) | `make test-preempt_link_25g`, `make test-preempt_link_10g` |
-| Pause of a preemptable class with frames granted and waiting behind express traffic, or suspended (PAUSE and PFC, gating off and on) | worst start of the paused class after the pause frame, PAUSE, gating off / on, seeds 1 and 2: 25G 3569, 3693 / 3631, 3445 bit times; 10G 3587, 3649 / 3525, 3649; sensor port 10G 3091, 3277 / 3091, 2905; PFC: no frame of the paused class started in its pause; the other preemptable class never blocked, every suspended frame resumed | 80 quanta (40,960 bit times) at 25G, 60 quanta (30,720) at 10G | `make test-fc_granted_25g`, `make test-fc_granted_10g`, `make test-fc_sensor_granted_10g` |
-| Worst reaction to a received PAUSE / PFC (latest start of a paused class after the frame's last bit, at the PMA interfaces) | PAUSE 25G 3445 bit times (seeds 1, 2), 10G 4705 (earlier tree, not rerun); PFC 25G 3632 (seeds 1-3), sensor port PFC 10G 2843 (seeds 1, 2); sensor port mixed power test with preemption 3289 (seed 1; 3159 ns before the merge looked at the pause vector); runs of this branch, not of `.ci/run` | 80 quanta (40,960 bit times) at 25G, 60 quanta (30,720) at 10G | `make test-fc_rx_pause_25g`, `make test-fc_rx_pause_10g`, `make test-fc_rx_pfc_25g`, `make test-fc_sensor_rx_pfc_10g`, `make test-sensor_pwr_mix_10g` |
-| Lossless class with the integration guide's thresholds, host RX stalled | tail drops 0; fill 118 / 113 pages of 184 (gateway), 19 of 26 (sensor port) | no tail drop | `make test-fc_tx_xoff_25g`, `make test-fc_sensor_tx_xoff_10g` |
-| Credit-based shaper bandwidth against idleSlope, line bits (worst class per phase, seed 1) | 25G: 64-octet 0.34 %, 128 0.24 %, 1518 2.5 %, 9216 2.6 %, mix 21.0 % (class 3 at 4 %, bound 52 %), gate phase 1.4 %; gateway 10G: 0.33 / 0.63 / 2.6 / 23.1 / 22.3 / 5.4 %; sensor port: 64 0.56 %, 128 0.03 %, 508 0.51 %, 1518 1.6 %, mix 0.94 %, gate 1.2 %; preempted classes: 25G 1518 1.6 %, 9216 1.5 %, mix 9.8 %, sensor port 508 0.34 %, 1518 2.2 %, mix 0.62 %; burst from hiCredit 3 frames as the model gives, credit held at hiCredit and -loCredit | within hiCredit + loCredit + one frame over the window (per class: 2.2 % to 261 % of idleSlope x W) | `make test-cbs_25g`, `make test-cbs_10g`, `make test-sensor_cbs_10g`, `make test-cbs_preempt_25g`, `make test-sensor_cbs_preempt_10g`, `make test-cbs_credit_25g` |
-| Statistics initialization after a datapath reset (init bits, no sweep) | every counter equal to the model with events from the first cycles after the register reset and a soft reset; `INIT_DONE` reads 1 from the second cycle after the release (earlier tree with the init sweep: the first status read with it set at most 91 / 92 core cycles after the release; not re-measured) | within 1,344 core cycles | `make test-stats_reset_25g`, `make test-sensor_stats_reset_10g` |
-| Statistics at the worst legal event rate: 600 back-to-back received 64-octet PFC frames of every class, forwarded (RX pipe B), with back-to-back sent PFC frames of every class; a snapshot and a clear during a burst (runs of the change's branch) | every counter equal to the model, `STATS_OVF_COUNT` 0, `a_no_src_overflow` silent; snapshot done 161 and clear 166 core cycles after their command, inside the burst | every counter exact; no silent loss | `make test-stats_pfc_rate_25g` |
-| Statistics under random traffic with snapshot and clear, and over-rate bursts | 113 counters equal to the model in every round; over-rate bursts counted (`STATS_OVF_COUNT`) and flagged | every counter exact; no silent loss | `make test-stats_overrate`, `make test-stats_rmw` |
-| Clock gating: every gated clock off after the block goes idle (reset hold 16) | `cg_off_cycles_max` 30 / 29 core cycles (seeds 1, 2); sensor port 10G 29; one short received frame 30 (25G), 29 (10G), 30 (sensor port); receive-only traffic with `MERGE_EN` 34; with preemption, PFC and interrupt causes 34, sensor port 43 (seed 1, this branch) | within 64 core cycles | `make test-pwr_gate_idle_25g`, `make test-sensor_pwr_gate_idle_10g`, `make test-pwr_rev_rx1_25g`, `make test-pwr_rev_rx1_10g`, `make test-sensor_pwr_rev_rx1_10g`, `make test-pwr_rev_merge_rx_25g`, `make test-pwr_mix_25g`, `make test-sensor_pwr_mix_10g` |
-| Every gated clock off after a soft reset of an idle port (`PWR_CG_EN` 0x1FF, hold 16, four rounds; from the end of the release write to the gate's last edge; runs of the change's branch) | slowest gate 32.8 (gateway), 32.7 (sensor port) core cycles | within 64 core cycles | `make test-pwr_cg_soft_rst_25g`, `make test-sensor_pwr_cg_soft_rst_10g` |
-| Guard band with gating on: one frame of the last class per sweep point after the selector's clock has stopped, its arrival swept in 9 ns steps across the latest start that fits (105 points; runs of the change's branch) | every frame inside its window (25G: 35 of 105 waited for the next window; every frame at least 193 ns inside) | every frame in its window | `make test-gcl_gb_gated_25g`, `make test-gcl_gb_gated_10g`, `make test-sensor_gcl_gb_gated_10g` |
-| Preemptable class under a list without and with a Set-And-Hold-MAC entry before its close, 60 frames of 1514 octets each (runs of the change's branch) | every class-0 mPacket inside its window; with the hold, 1 (25G) and 12 (10G) frames cut at it, all delivered whole | every mPacket in its window | `make test-gcl_preempt_gb_25g`, `make test-gcl_preempt_gb_10g`, `make test-sensor_gcl_preempt_gb_10g` |
-| RX start-of-frame wake: margin from the RX MAC's first gated edge to the frame's first word at its input, arrival swept against the gate's close, clock phase and +-100 ppm | `rx_wake_margin_cycles_min` 9 (25G), 28 (gateway 10G), 14 (sensor port); wake latency max 5.0 core cycles; no word lost | margin of at least 1 cycle, no loss at line rate | `make test-pwr_wake_margin_25g`, `make test-pwr_wake_margin_10g`, `make test-sensor_pwr_wake_margin_10g` |
-| RX start-of-frame hold against the wait of each start word from its wake pulse to the RX MAC, rate-adapter FIFO at its highest level (+100/-100 ppm), 0 and -100/+100 ppm (runs of this branch) | wait at most 21 core cycles of a hold of 36 (25G), 53 of 84 (gateway 10G), 28 of 44 (sensor port 10G): `rx_sof_hold_slack_min_cycles` 15, 31, 16 (seed 1) | slack of at least 1 cycle | `make test-pwr_sof_hold_25g`, `make test-pwr_sof_hold_10g`, `make test-sensor_pwr_sof_hold_10g` |
-| RX classifier command FIFOs under minimum frames and fragments of both contexts, discards, runts, host RX stalled with tail drops (runs of this branch) | at most 1 command in each FIFO and 1 in both together (gateway and sensor port, seeds 1, 2); no push into a full FIFO | the page's bound: 3 in both (gateway), 2 (sensor port) | `make test-preempt_rx_cmd_25g`, `make test-sensor_preempt_rx_cmd_10g` |
-| Quiesce accept time, request to accept at the ports, traffic in both directions | `quiesce_accept_cycles_max` 194 / 233 (seeds 1, 2) of a bound of 293 at 25G; 206 (race test); sensor port 10G 514 of 581 | one maximum frame time plus 100 core cycles (293 at 25G, 581 at 10G for 1518 octets) | `make test-pwr_quiesce_25g`, `make test-pwr_quiesce_race_25g`, `make test-sensor_pwr_quiesce_10g` |
+| TX line, back-to-back 64..9216-octet frames, all 8 classes | `tx_linerate_util` 0.99999 / 1.00000, `tx_ipg_avg_octets` 11.998 / 11.998 octets (seeds 1, 2; `.ci/run` of 2dc065c) | full line rate, 12-octet average IPG | `make test-tx_linerate_25g` |
+| TX line with the gate control list running (12 entries of 1 to 2000 ns, all gates open), the guard band active and four shapers at an idleSlope of the port rate, back-to-back 64..9216-octet frames | `tx_linerate_util` 1.00001, `tx_ipg_avg_octets` 11.998 octets, `GCL_LATE` 0 (seed 1; `.ci/run` of 2dc065c) | full line rate, 12-octet average IPG | `make test-tx_linerate_sched_25g` |
+| RX to host with TX running, every filter outcome, 64..9216 octets | `rx_linerate_util` 1.000, host RX 24.67 Gb/s (`.ci/run` of 2dc065c) | no loss at full line rate | `make test-rx_linerate_25g` |
+| TX and RX at once through the SerDes loopback | `tx_line_avg_ipg` 12.000 octets, `tx_line_utilization` 100.0 %, host RX 24.11 Gb/s (`.ci/run` of 2dc065c) | full line rate both ways | `make test-loopback_linerate` |
+| PCS blocks per block slot at 25G, TX and RX | 1.00000 / 1.00000 (seeds 1-3; `.ci/run` of 2dc065c) | 1 | `make test-pcs_linerate_25g` |
+| Cut-through express latency, first beat taken to first 66-bit block at the PMA interface, clock gating on as the driver's `vg_init` sets it (`PWR_CG_EN` every gate, `PWR_CG_HOLD` 0x10), each frame into an idle port with every gate closed, `TXQ_CT_THRESH` one buffer line | max 29.14, min 27.30, avg 28.20 core cycles (seed 1, 120 frames); seeds 2 and 3 run apart: max 29.20, 29.10 (the run recorded in commit 0eac826, on its RTL with another branch merged, not a commit; seed 1's max again on commit bc1c6c9) | at most 32 core cycles | `make test-tx_ct_latency_cg_25g` |
+| The same with gating off (reset settings) | max 28.99 / 29.08 / 29.29 core cycles (3 seeds; seed 1 in the run recorded in commit 0eac826, on its RTL with another branch merged; no record names the commit of seeds 2 and 3) | at most 32 core cycles | `make test-tx_ct_latency` |
+| Express start while a 1518-octet preemptable frame is on the line, every word offset of the preemptable frame (store-and-forward express, `ADD_FRAG_SIZE` 0) | `preempt_express_latency_cycles` min 27.3, avg 30.6, max 38.8 core cycles; `preempt_offsets_reached` 191/191 (seed 1; `.ci/run` of 2dc065c) | within 40 core cycles | `make test-preempt_latency_25g` |
+| TX two-step timestamps against the SerDes model, all 32 gearbox phases, 100 ppm | 25G 0.683, 10G 0.685, sensor port 10G 0.686 core cycles worst; completions 0.676 / 0.611 (`.ci/run` of 2dc065c) | within one core cycle | `make test-ptp_ts_25g`, `make test-ptp_ts_10g`, `make test-sensor_ptp_ts_10g`, `make test-ptp_cpl_25g` |
+| TX phase-record return with back-to-back 64-octet frames, all two-step, every TX gearbox phase (runs of commits e38f35f to dba148d, on the RTL of ed9f045; not of `.ci/run`) | worst return 8 core cycles at 25G, 12 at 10G (PMA -100 and +100 ppm; slot 41); PCS TX FIFO write-side level of a marked block at most 10 / 9 blocks (25G, -100 / +100 ppm), 11 (10G); closest marked pops 9 core cycles at 25G, 24 at 10G (back to back); timestamps 0.691 / 0.684 (25G), 0.686 / 0.689 (10G) core cycles worst; every record presented 42 cycles after its pop | return within the slot; timestamps within one core cycle | `make test-ptp_ts_ret_25g`, `make test-ptp_ts_ret_pma_fast_25g`, `make test-ptp_ts_ret_10g`, `make test-ptp_ts_ret_pma_fast_10g` |
+| RX timestamps against the SerDes model, all 66 bit offsets and 64 RX word phases, 100 ppm | 25G 0.660, 10G 0.685, sensor port 10G 0.665 core cycles worst (`.ci/run` of 2dc065c) | within one core cycle | the same |
+| One-step updates (residence modulo one second from the reserved-field ingress time, Sync origin), the same frame's completion and zlib FCS | 25G 0.849 / 0.761 (seeds 1, 2), 10G 0.843 core cycles worst; 142 / 134 / 140 updated frames each equal to the model's frame for its completion (29 / 27 / 30 origin Syncs, 39 / 44 / 72 with egress below ingress across a seconds boundary; `.ci/run` of 2dc065c) | within one core cycle | `make test-ptp_onestep_25g`, `make test-ptp_onestep_10g` |
+| First one-step timestamp after each kind of datapath reset at 10G (power-on, soft reset, each external datapath reset), alone or behind a first two-step frame (runs of the change's branch at commit 7676795, before its merge in 91e6c0e) | worst 2.111 / 1.141 ns (gateway, seeds 1, 2), 1.248 / 1.914 ns (sensor port); `ts_tx_err_max` 0.827 / 0.722 and 0.689 / 0.783 core cycles | within one core cycle | `make test-ptp_onestep_reset_10g`, `make test-sensor_ptp_onestep_reset_10g` |
+| One-step timestamps with BASE-R FEC, the /S/ block at all 32 FEC block positions (runs of the change's branch at commit 7676795, before its merge in 91e6c0e) | 10G 0.820 (gateway), 0.875 (sensor port) core cycles worst; 25G 1.304 (-3.338 ns at positions 20 and 21, the k = n case of the 25G estimate: within one core cycle plus the one-step completion's dropped fraction of a nanosecond) | within one core cycle (plus the dropped fraction) | `make test-ptp_onestep_fec_10g`, `make test-sensor_ptp_onestep_fec_10g`, `make test-ptp_onestep_fec_25g` |
+| PTP clock steps and sets: about 327 steps of both signs with and without a borrow or carry, offsets at both ends of their range, the clock at both ends of the second (runs of the change's branch at commit 7676795, before its merge in 91e6c0e) | every cycle's time equal to the clock model | exact | `make test-ptp_step_25g`, `make test-sensor_ptp_step_10g` |
+| Express start behind a 1518-octet preemptable frame in the other modes, every word offset (seed 1 each) | cut-through express, from the first beat: min 27.44, avg 30.73, max 38.13 core cycles (offset 153, where the frame is left uncut); `ADD_FRAG_SIZE` 1 / 2 / 3 (store-and-forward): max 39.09 / 47.33 / 55.09, every step at least 1.18 cycles inside the bound of its offset (`.ci/run` of 2dc065c) | 40 core cycles (cut-through); 40 plus the words of the longer minimum fragment not yet sent (`ADD_FRAG_SIZE` 1 to 3) | `make test-preempt_latency_ct_25g`, `make test-preempt_latency_afs1_25g` .. `afs3_25g` |
+| Express frame behind a verify or respond mPacket, swept over its start | verify max 32.58, respond max 35.59 core cycles; 18 and 6 steps waited behind the started mPacket (seed 1; `.ci/run` of 2dc065c) | 40 plus one verify mPacket with its gap (50.875) | `make test-preempt_vr_wait_25g` |
+| TX line with preemption running (1200 frames, a third express, 218 cut) | `preempt_linerate_util` 1.00000 (fragment overheads and 12-octet IPG counted as used), no gap over 15 octets (seed 1; `.ci/run` of 2dc065c) | at least 0.999 | `make test-preempt_linerate_25g` |
+| Verification restart on a link failure (lock loss, hi_ber, remote fault) and on `MERGE_EN` / `VERIFY_DIS` toggles, under preemption traffic | SUCCEEDED again at most 1333 / 1553 (25G) and 4178 / 3525 (10G) core cycles after the link returned (seeds 1 / 2), no cut before it; 6 frames ended with /E/ per run (5 to 6 of them seen suspended by the test), equal to `MM_LINK_ABORT`; smallest gap 9 octets (`.ci/run` of 2dc065c) | restart after every failure (IEEE 802.3 Clause 99) | `make test-preempt_link_25g`, `make test-preempt_link_10g` |
+| Pause of a preemptable class with frames granted and waiting behind express traffic, or suspended (PAUSE and PFC, gating off and on) | worst start of the paused class after the pause frame, PAUSE, gating off / on, seeds 1 and 2: 25G 3569, 3693 / 3631, 3445 bit times; 10G 3587, 3649 / 3525, 3649; sensor port 10G 3091, 3277 / 3091, 2905; PFC: no frame of the paused class started in its pause; the other preemptable class never blocked, every suspended frame resumed (`.ci/run` of 2dc065c) | 80 quanta (40,960 bit times) at 25G, 60 quanta (30,720) at 10G | `make test-fc_granted_25g`, `make test-fc_granted_10g`, `make test-fc_sensor_granted_10g` |
+| Worst reaction to a received PAUSE / PFC (latest start of a paused class after the frame's last bit, at the PMA interfaces) | PAUSE 25G 3445 bit times (seeds 1, 2), 10G 4705 (`.ci/run` on the RTL of a20155d, not rerun); PFC 25G 3632 (seeds 1-3), sensor port PFC 10G 2843 (seeds 1, 2); sensor port mixed power test with preemption 3289 (seed 1; 3159 ns before the merge looked at the pause vector); the figures other than 10G PAUSE from runs on the RTL of 3cbc70b (commit 7074a30), not of `.ci/run` | 80 quanta (40,960 bit times) at 25G, 60 quanta (30,720) at 10G | `make test-fc_rx_pause_25g`, `make test-fc_rx_pause_10g`, `make test-fc_rx_pfc_25g`, `make test-fc_sensor_rx_pfc_10g`, `make test-sensor_pwr_mix_10g` |
+| Lossless class with the integration guide's thresholds, host RX stalled | tail drops 0; fill 118 / 113 pages of 184 (gateway), 19 of 26 (sensor port) (`.ci/run` of 2dc065c) | no tail drop | `make test-fc_tx_xoff_25g`, `make test-fc_sensor_tx_xoff_10g` |
+| Credit-based shaper bandwidth against idleSlope, line bits (worst class per phase, seed 1, on the RTL of 4d2fff4) | 25G: 64-octet 0.34 %, 128 0.24 %, 1518 2.5 %, 9216 2.6 %, mix 21.0 % (class 3 at 4 %, bound 52 %), gate phase 1.4 %; gateway 10G: 0.33 / 0.63 / 2.6 / 23.1 / 22.3 / 5.4 %; sensor port: 64 0.56 %, 128 0.03 %, 508 0.51 %, 1518 1.6 %, mix 0.94 %, gate 1.2 %; preempted classes: 25G 1518 1.6 %, 9216 1.5 %, mix 9.8 %, sensor port 508 0.34 %, 1518 2.2 %, mix 0.62 %; burst from hiCredit 3 frames as the model gives, credit held at hiCredit and -loCredit | within hiCredit + loCredit + one frame over the window (per class: 2.2 % to 261 % of idleSlope x W) | `make test-cbs_25g`, `make test-cbs_10g`, `make test-sensor_cbs_10g`, `make test-cbs_preempt_25g`, `make test-sensor_cbs_preempt_10g`, `make test-cbs_credit_25g` |
+| Statistics initialization after a datapath reset (init bits, no sweep) | every counter equal to the model with events from the first cycles after the register reset and a soft reset (runs on the RTL of 8fe245f); `INIT_DONE` reads 1 from the second cycle after the release (with the init sweep, `.ci/run` of 2dc065c: the first status read with it set at most 91 / 92 core cycles after the release; not re-measured) | within 1,344 core cycles | `make test-stats_reset_25g`, `make test-sensor_stats_reset_10g` |
+| Statistics at the worst legal event rate: 600 back-to-back received 64-octet PFC frames of every class, forwarded (RX pipe B), with back-to-back sent PFC frames of every class; a snapshot and a clear during a burst | every counter equal to the model, `STATS_OVF_COUNT` 0, `a_no_src_overflow` silent; snapshot done 161 and clear 166 core cycles after their command, inside the burst (seed 1, commit bc1c6c9) | every counter exact; no silent loss | `make test-stats_pfc_rate_25g` |
+| Statistics under random traffic with snapshot and clear, and over-rate bursts | 113 counters equal to the model in every round; over-rate bursts counted (`STATS_OVF_COUNT`) and flagged (`.ci/run` of 2dc065c) | every counter exact; no silent loss | `make test-stats_overrate`, `make test-stats_rmw` |
+| Clock gating: every gated clock off after the block goes idle (reset hold 16) | `cg_off_cycles_max` 30 / 29 core cycles (seeds 1, 2); sensor port 10G 29; one short received frame 30 (25G), 29 (10G), 30 (sensor port); receive-only traffic with `MERGE_EN` 34; with preemption, PFC and interrupt causes 34, sensor port 43 (seed 1, on the RTL of 3cbc70b, commit 7074a30); the others `.ci/run` of 2dc065c | within 64 core cycles | `make test-pwr_gate_idle_25g`, `make test-sensor_pwr_gate_idle_10g`, `make test-pwr_rev_rx1_25g`, `make test-pwr_rev_rx1_10g`, `make test-sensor_pwr_rev_rx1_10g`, `make test-pwr_rev_merge_rx_25g`, `make test-pwr_mix_25g`, `make test-sensor_pwr_mix_10g` |
+| Every gated clock off after a soft reset of an idle port (`PWR_CG_EN` 0x1FF, hold 16, four rounds; from the end of the release write to the gate's last edge) | slowest gate 32.8 (gateway), 32.7 (sensor port) core cycles (seed 1, commit bc1c6c9) | within 64 core cycles | `make test-pwr_cg_soft_rst_25g`, `make test-sensor_pwr_cg_soft_rst_10g` |
+| Guard band with gating on: one frame of the last class per sweep point after the selector's clock has stopped, its arrival swept in 9 ns steps across the latest start that fits (105 points; runs on the selector RTL of d84aa56, recorded in commit fb28cd8) | every frame inside its window (25G: 35 of 105 waited for the next window; every frame at least 193 ns inside) | every frame in its window | `make test-gcl_gb_gated_25g`, `make test-gcl_gb_gated_10g`, `make test-sensor_gcl_gb_gated_10g` |
+| Preemptable class under a list without and with a Set-And-Hold-MAC entry before its close, 60 frames of 1514 octets each (runs on the selector RTL of d84aa56, commit d2686f4) | every class-0 mPacket inside its window; with the hold, 1 (25G) and 12 (10G) frames cut at it, all delivered whole | every mPacket in its window | `make test-gcl_preempt_gb_25g`, `make test-gcl_preempt_gb_10g`, `make test-sensor_gcl_preempt_gb_10g` |
+| RX start-of-frame wake: margin from the RX MAC's first gated edge to the frame's first word at its input, arrival swept against the gate's close, clock phase and +-100 ppm | `rx_wake_margin_cycles_min` 9 (25G), 28 (gateway 10G), 14 (sensor port); wake latency max 5.0 core cycles; no word lost (`.ci/run` of 2dc065c) | margin of at least 1 cycle, no loss at line rate | `make test-pwr_wake_margin_25g`, `make test-pwr_wake_margin_10g`, `make test-sensor_pwr_wake_margin_10g` |
+| RX start-of-frame hold against the wait of each start word from its wake pulse to the RX MAC, rate-adapter FIFO at its highest level (+100/-100 ppm), 0 and -100/+100 ppm (runs of commits e38f35f to dba148d, on the RTL of ed9f045) | wait at most 21 core cycles of a hold of 36 (25G), 53 of 84 (gateway 10G), 28 of 44 (sensor port 10G): `rx_sof_hold_slack_min_cycles` 15, 31, 16 (seed 1) | slack of at least 1 cycle | `make test-pwr_sof_hold_25g`, `make test-pwr_sof_hold_10g`, `make test-sensor_pwr_sof_hold_10g` |
+| RX classifier command FIFOs under minimum frames and fragments of both contexts, discards, runts, host RX stalled with tail drops (runs of commit c078127, on the RTL of ed9f045) | at most 1 command in each FIFO and 1 in both together (gateway and sensor port, seeds 1, 2); no push into a full FIFO | the page's bound: 3 in both (gateway), 2 (sensor port) | `make test-preempt_rx_cmd_25g`, `make test-sensor_preempt_rx_cmd_10g` |
+| Quiesce accept time, request to accept at the ports, traffic in both directions | `quiesce_accept_cycles_max` 194 / 233 (seeds 1, 2) of a bound of 293 at 25G; 206 (race test); sensor port 10G 514 of 581 (`.ci/run` of 2dc065c) | one maximum frame time plus 100 core cycles (293 at 25G, 581 at 10G for 1518 octets) | `make test-pwr_quiesce_25g`, `make test-pwr_quiesce_race_25g`, `make test-sensor_pwr_quiesce_10g` |
 | Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer, selector grant decision, credit-based shapers, TX free-list page accounting) | 20 SymbiYosys tasks (19 unbounded proofs, the 8-page free list bounded to 22 cycles): 20 passed in the `.ci/run` of b6a465f (formal wall time 796 s, beside the tests and two syntheses; 441 s in that of bab4781); the grant proof ties the merge's return pulses low (the no-grant-in-a-return-cycle term is not proved) | all | `make formal` |
 | Mutation campaign: 30 one-line RTL faults (15 control, 15 data lines drawn by `dv/scripts/draw_mutants.sh 20261219 200` on commit ed9f045), each on a copy of the tree, run on the sensor port or a unit bench | 29 killed, 1 waived (M19, the TX timestamp time-out that no stimulus reaches), 0 equivalent, 0 survived; in the `.ci/run` of b6a465f all 30 rows and both unmutated base runs met their table result (32 passed), 934 s wall with `VG_JOBS=8` | every mutant killed, proved equivalent or waived (at most two) | `make mutants` |
 | Test runs (`.ci/run` of b6a465f) | 384 passed, 0 failed; 2 runs of the known-issue tests below failed as marked (printed as KNOWN) | all pass | `make test` |
 | `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of b6a465f, 8 cores, empty HOME; `make synth` and `make synth CFG=sensor` ran beside it for its first 26 minutes; after it only README and page figures) | 53 min 48 s; closing line `498 passed, 0 failed` (lint 7, elab 2, formal 20, make test 384 passed with 2 runs KNOWN, coverage 53 checks with 3 KNOWN holes, mutants 32 of 32). The run of bab4781, with nothing beside it: 33 min 30 s | 30 minutes (aim) | `.ci/run` |
 | RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties (`.ci/run` of b6a465f) | 95.95 % (1800 / 1876); 97.28 % (3938 / 4048); 22 of 22; 13 of 16, the other three known holes (KNOWN); units under 90 % (printed, not checked): common lines 83.6 %, psfp lines 86.6 % (194 / 224) | 90 %; 90 %; all; all | `make coverage` |
-| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway, the RTL of this tree (commit a043eed): 681,642 cells, 105,528 flops, core +488.0 ps (the selector's cycle timer `sw_q` through list execute), host +2337.3 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0; units rxcls 140,003, psfp 139,471, tsel 97,876, txq 76,562, stats 62,837, pcs_rx 47,060, tsu 44,657 cells; sensor port, the same RTL: 401,547 cells, 65,467 flops, core +457.0 ps (cycle timer `sw_q` into the guard band), host +2393.4 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0, psfp 65,252 and tsel 67,644 cells; earlier runs in `syn/README.rst` (gateway on fc59d1b: 667,183 cells, core +608.2 ps; sensor port on a1ee19e: 382,006 cells, core +544.3 ps) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
+| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway, on the RTL of commit a043eed: 681,642 cells, 105,528 flops, core +488.0 ps (the selector's cycle timer `sw_q` through list execute), host +2337.3 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0; units rxcls 140,003, psfp 139,471, tsel 97,876, txq 76,562, stats 62,837, pcs_rx 47,060, tsu 44,657 cells; sensor port, the same RTL: 401,547 cells, 65,467 flops, core +457.0 ps (cycle timer `sw_q` into the guard band), host +2393.4 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0, psfp 65,252 and tsel 67,644 cells; earlier runs in `syn/README.rst` (gateway on the RTL of fc59d1b: 667,183 cells, core +608.2 ps; sensor port on the RTL of a1ee19e: 382,006 cells, core +544.3 ps) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
 
 BASE-R FEC figures (the same `.ci/run` of 2dc065c; every FEC run passed):
 
@@ -258,7 +258,7 @@ the runs of the branch of its tests):
 |---|---|---|---|
 | Stream filtering with every table full, back-to-back 64-octet frames | `psfp_linerate_util` 1.0000, `psfp_linerate_decisions` 1.0000 (a decision for every frame, no added drop) | full line rate, no stall | `make test-psfp_linerate_25g` |
 | Flow meter passed rate over at least 2,000 frames from the first red frame, CIR 5 Gb/s uncoupled; CIR 4 + EIR 3 Gb/s coupled | uncoupled: 64-octet +0.05 %, 1518 -0.11 %, mixed +0.27 %; coupled: +0.13 %, +0.12 %, -0.04 % | within 1 % | `make test-psfp_meter_rate_25g` |
-| RX path latency added by the stream filtering unit | 6 core cycles (end of frame on the RX MAC stream to the write context, a bench of the classifier front end outside `make test`) | at most 8 core cycles | none (no make target measures it) |
+| RX path latency added by the stream filtering unit | 6 core cycles (end of frame on the RX MAC stream to the write context, a bench of the classifier front end outside `make test`, commit 8924314) | at most 8 core cycles | none (no make target measures it) |
 
 ## Known issues
 
@@ -308,8 +308,8 @@ many short frames outstanding as its idleSlope sends in 2 us.
 Misses, weaknesses and limits found by the tests, by review and by reasoning:
 
 - hi_ber event count: `preempt_rx_hiber_frag_25g` (hi_ber inside a continuation fragment of
-  an open reassembly) passes alone (seeds 1, 2: `PRX_HI_BER_EVENTS` 0 before, exactly 1
-  after), but in a build that ran the same case right after the cases of
+  an open reassembly) passes alone (seeds 1, 2, on the RTL of ed9f045: `PRX_HI_BER_EVENTS` 0
+  before, exactly 1 after), but in a build that ran the same case right after the cases of
   `preempt_rx_errors_25g` (hi_ber between fragments with `PRX_BER_TIMER_25G` 5000, read-clear
   of `PRX_HI_BER_EVENTS` at the start of the case) the register read 3 after the case's one
   rise; not probed (a count that reaches the register late, rises after the earlier case, or
@@ -371,7 +371,7 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   check in the cycles of a datapath reset (the reset clears a closed unit's flag without an
   edge of its gated clock). `pwr_rev_mm_rst_25g` resets the datapath with a verify event pending
   in pwr's merge-event register (its soft-reset offset swept in steps of one over 0 to 120, up
-  to three passes; 3 of 161 soft resets met it on seed 1, on runs of the test's branch): no
+  to three passes; 3 of 161 soft resets met it on seed 1, in the run recorded in commit 5fd750b): no
   `a_mm_*` property fired; three passes do not prove the case is reached if latencies shift (the
   test then fails by its reach check). A shaper loses up to two cycles of idleSlope when its
   class starts waiting while the selector's clock is stopped. A gate change of a class whose
@@ -394,20 +394,23 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   marked block; the bound checker `vg_pcs_tx_tsdly_sva` (every top-level build) asserts that
   every record returns within its slot and is presented on time, and the worst return
   measured with back-to-back timestamped 64-octet frames was 8 core cycles at 25G and 12 at
-  10G (`make test-ptp_ts_ret_*`), against the page's estimate of about 30. A synchronizer flop that resolves late adds one core cycle to
-  that frame's timestamp (by reasoning, not simulated). `ptp_onestep_25g` seed 2 reaches
-  0.984 cycles. The one-step residence is egress minus the ingress time that the host puts in
+  10G (`make test-ptp_ts_ret_*`, RTL of ed9f045), against the page's estimate of about 30. A
+  synchronizer flop that resolves late adds one core cycle to
+  that frame's timestamp (by reasoning, not simulated). `ptp_onestep_25g` seed 2 reached
+  0.984 cycles in a `.ci/run` on the RTL of a20155d. The one-step
+  residence is egress minus the ingress time that the host puts in
   the PTP reserved field, modulo one second: a residence of a second or more is not detected
   (TX framer page). `ptp_onestep_25g` and `ptp_onestep_10g` write ingress times into the
   reserved field (across a seconds boundary, also out-of-range values) and send the origin
   command, each updated frame compared with the model for its completion's time. `TSU_CTRL.RX_TS_EN` resets to 0.
-  With BASE-R FEC at 25G the one-step estimate reaches 1.304 core cycles (-3.338 ns) at the
+  With BASE-R FEC at 25G the one-step estimate reaches 1.304 core cycles (-3.338 ns, runs of
+  7676795) at the
   k = n case of the free cut (time-stamp unit page, "Error budget": +-1 cycle there), inside the
   test's budget of one core cycle plus the dropped fraction of a nanosecond;
-  `ptp_onestep_fec_25g` passed on the earlier tree as well (the prediction's fault showed only
+  `ptp_onestep_fec_25g` passed on commit a1ee19e as well (the prediction's fault showed only
   at 10G there). `ptp_onestep_reset_*` catch a wrong first slot only when the reset's random
-  timing puts it outside the budget (the sensor port caught 1 of 13 resets on seed 1 of the
-  earlier tree, so it runs two seeds).
+  timing puts it outside the budget (the sensor port caught 1 of 13 resets on seed 1 on the RTL
+  of a1ee19e, so it runs two seeds).
 - Flow control: with its 4 KB RX buffer the sensor port is lossless only for frames of at
   most 112 octets on both classes and a link that reacts within 600 ns, far faster than the
   standard's 60 quanta allow (integration guide); against a standard partner no setting
@@ -459,7 +462,8 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   planted fault (`cbs_credit_25g` now holds a credit at hiCredit and at -loCredit; no test
   empties a queue with positive credit).
 - Preemption: the cut-through sweep's margin to 40 core cycles is 1.87 cycles (seed 1 only,
-  worst at the edge where the preemptable frame is left uncut); a frame of unknown length
+  `make test-preempt_latency_ct_25g` in the `.ci/run` of 2dc065c; worst at the edge where the
+  preemptable frame is left uncut); a frame of unknown length
   (cut-through) is never cut; a verify or respond request that has waited 4095 cycles behind
   ready express frames goes ahead of one (about 11 cycles of delay). After an /E/ end the gap
   on the internal XGMII is 1 to 7 octets longer than the deficit idle count gives (exact on
@@ -529,9 +533,10 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   run on one seed. `make coverage` and `make mutants` run after `make test` (each mutant
   builds its own bench from its copy of the tree). `.ci/run` took 53 min 48 s on b6a465f with
   both syntheses beside it for 26 minutes (33 min 30 s on bab4781 with nothing beside it)
-  against the aim of 30 (results table); this tree adds about 11 CPU-minutes of runs without
-  coverage, about 16 with it (the list-switch, bank-role and stream-gate switch sweeps), and
-  was not timed alone. The planted bugs outside the 30-mutant table
+  against the aim of 30 (results table); the tests added after bab4781 (the list-switch,
+  bank-role and stream-gate switch sweeps) add about 11 CPU-minutes of runs without
+  coverage, about 16 with it; no `.ci/run` with them has run with nothing beside it. The
+  planted bugs outside the 30-mutant table
   (`dv/tests/stats/run_mutants.sh`, `dv/scripts/run_mutants_tb.py`, the power checkers'
   planted bugs in the test plan and `dv/formal/README.rst`) are run by hand.
 - Mutation campaign (`make mutants`): the copies are taken from the working tree, so a file
@@ -570,7 +575,8 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   list read-back, clear-on-read and snapshot of the 0xD000 window, clock gating with a list
   running; no mutant was drawn in `rtl/psfp`. Area: on the sensor port the unit is about
   29,700 cells and its two stream gates about 33,000 more (`make synth CFG=sensor` of the
-  unit's branch, and a flow run of the gates alone), the per-filter statistics about 4,700;
+  commit 843ef62, and a flow run of the gates alone on the RTL of 63299ea), the per-filter
+  statistics about 4,700 (the statistics unit synthesized alone on ed9f045 and 63299ea);
   `vg_psfp.v` has about 680 lines of logic, past the 600 of the coding standard. The stream
   gates and the per-filter counter pipe have no bound checker of their own beyond
   `vg_psfp_gates_sva`, and the shapers' reservation (`res_ok`) none.
@@ -583,7 +589,7 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   host model keeps the hold. `tx_reset_traffic` reaches a beat held through the reset only as
   a frame's first beat in a forced copy of the test outside the repository; a held TLAST beat
   is reached by no run. `tx_reset_async` shows the old race only through the edge checker
-  (`dv/sva/vg_clk_edge_sva.sv`); without it the test passed on the earlier tree, as
+  (`dv/sva/vg_clk_edge_sva.sv`); without it the test passed on commit a1ee19e, as
   zero-delay simulation hides the race. The edge checker's completion-valid, quiesce, wake,
   interrupt and read-data properties were never seen to fire. The exact one-step slot after a
   datapath reset relies on both sides of the PCS TX FIFO leaving reset from the same datapath
@@ -611,7 +617,7 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   `GCL_HOLD_ADV` by one edge, and only the list's releases are taken as the end of a hold (a
   schedule stop or a software hold change is not). The grant proof ties the return pulses
   low, so the no-grant-in-a-return-cycle rule is checked by simulation only
-  (`fc_grant_ret_25g`, whose race is hit on 2 of 3 seeds of the earlier tree). The gated-gap
+  (`fc_grant_ret_25g`, whose race is hit on 2 of 3 seeds on the RTL of a1ee19e). The gated-gap
   sweep times a frame from its last host beat; the TX queue's delay from there to the
   selector is not measured. With the hold before the close, `gcl_preempt_gb_25g` cuts one
   frame at the hold (12 at 10G); hold and release advances other than 0 are not run.
@@ -624,10 +630,14 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   fall before the output reaches the locked candidate is argued on the FEC page, not tested.
 - Random stimulus depends on the build: a seed reproduces a run only with the same sources.
 - Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative setup slack
-  in either configuration (both on the RTL of this tree; results table); after layout the slack will be smaller. With the top-level SDC's
+  in either configuration (both on the RTL of commit a043eed; results table); after layout the
+  slack will be smaller. With the top-level SDC's
   minimum delays of 0 (`-min`, since the integrator's hold figures are not known) the hold
-  check at the top-level ports, by OpenSTA on the synthesized sensor-port netlist with ideal
-  clocks and outside a make target, is negative before placement: -16.9 ps (BC) and -28.2 ps
+  check at the top-level ports, by OpenSTA on a synthesized sensor-port netlist with ideal
+  clocks and outside a make target (no record names the netlist; by the log, the only
+  sensor-port synthesis with these minimum delays (fe2a9ea) before the figure was written is
+  `make synth CFG=sensor` on the RTL of a1ee19e), is negative before placement: -16.9 ps (BC) and
+  -28.2 ps
   (WC) on about 70 input endpoints (the 64 `pma_rx_data` bits, resets at their synchronizers,
   `capture_in`, signal detect, one TVALID); the old SDC (0.3 x period as the minimum too) had
   hidden them. No layout of the top level's own cells has run, so their hold buffering is not
@@ -637,12 +647,12 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   `syn/README.rst` for rxra): of the thirteen units (counted from the RTL by
   `syn/rtl_units.py`; `make pnr` fails on a unit of the top level without a block), three
   have been laid out on earlier RTL (rxra and pwr signed off, txmm not) and two on the RTL of
-  this tree (commit 21e6c84; their RTL is unchanged since): pcs_tx
+  commit 21e6c84 (`rtl/pcs_tx`, `rtl/rxmac` and `rtl/fec` unchanged since): pcs_tx
   with its BASE-R FEC encoder signed off, rxmac not (below); pcs_rx
   with the BASE-R FEC decoder that ships (46,194 cells on the RTL of f7741da, past one run
   here) is not. Four of the decoder's five stages, sub-unit blocks of `make pnr`, were laid
   out and signed off (0 DRC, 0 unrouted, no negative slack or TNS, WC / BC setup and hold in
-  ps): `fec_dec_lock` on the present RTL (commit 21e6c84, `make pnr BLOCKS=fec_dec_lock
+  ps): `fec_dec_lock` on the RTL of commit 21e6c84 (`make pnr BLOCKS=fec_dec_lock
   PNR_GLS=0 NUM_CORES=2`, 2026-12-20) 258 cells +733.4 / +25.6, +938.1 / +10.6 (its report
   carries the platform's `STA-1111` library warnings, `syn/README.rst`); on commit
   6ce3933, whose files of these three stages have not changed since, `fec_dec_syn` 1,298
@@ -660,8 +670,9 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   masking (`pwr_run_rxmac` to `rxm_st_valid`, `rxm_mm_st_valid`, `rxm_rb_ack`: 55 % of the
   period as input and as output delay leave no time for the gates between), as txmm's second
   layout; not signed off (one attempt), the same budget or registers needed as for txmm.
-  rxra (earlier tree): every net routed, 0 DRC violations, worst setup +35.7 ps (WC), hold
-  +25.2 ps (BC). pwr (commit 82a7bd4, before the stream-filtering window and interrupt causes,
+  rxra (commit 11c5d6a, rxra RTL of 06e40ea): every net routed, 0 DRC violations, worst setup
+  +35.7 ps (WC), hold +25.2 ps (BC). pwr (commit 82a7bd4, before the stream-filtering window and
+  interrupt causes,
   the reset crossings and the cut-through wake path reached it): 3,838 cells synthesized
   (12,952 placed with fill and taps), 0 DRC, 0 of 5,528 nets unrouted, setup +531.0 / +868.2
   ps and hold +51.8 / +18.5 ps at WC / BC; its first layout (commit c5a9782) failed setup by -389.7 ps on the one combinational port-to-port
@@ -684,7 +695,7 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   pwr and the pcs_rx without FEC were signed off with the minimum input delays at the ideal clock edge (stricter for hold
   than the current SDC). The gate-level checks (reset from X, `sensor_loopback_10g` on the
   netlist) passed on an earlier tree (a working tree on commit a6f2371) and were not
-  repeated; both configurations were synthesized on the RTL of this tree (`make synth`,
+  repeated; both configurations were synthesized on the RTL of commit a043eed (`make synth`,
   `make synth CFG=sensor`, results table).
 
 ## Repository
