@@ -227,15 +227,15 @@ txmm_X_ret          1    one-cycle, registered: the frame at the head of the mer
 ==================  ===  ======================================================================
 
 For a store-and-forward frame the context presents a word on every cycle once the frame has
-started (the buffer reads at about twice the line rate). The rule rests on the merge's pace:
-the merge takes words from a context no faster than the line, and never reads two contexts
-at the line rate at once. Over any run of cycles it takes at most three words more from
-context X than there are cycles with ``txfr_ready`` high in that run (two in its lane buffer,
-one in its output register); the count starts again after a ``txmm_X_drop``, ``txmm_X_ret``
-or ``txmm_pre_abort`` of that context. A suspended preemptable frame ended after a link
-failure is not read to its end: the merge sends one word of it and pulses ``txmm_pre_abort``,
-and the context discards the rest itself (TX MAC merge page, "Link failure"). A cut-through frame can run dry; the merge then ends it
-with /E/, pulses ``txmm_X_drop`` and ``txq`` counts the underrun and raises
+started (the buffer reads at about twice the line rate). The rule rests on the merge's pace: the
+merge takes words from a context no faster than the line, and never reads two contexts at the
+line rate at once. Over any run of cycles it takes at most three words more from context X than
+there are cycles with ``txfr_ready`` high in that run (two in its lane buffer, one in its output
+register); the count starts again after a ``txmm_X_drop``, ``txmm_X_ret`` or ``txmm_pre_abort``
+of that context. A suspended preemptable frame ended after a link failure is not read to its
+end: the merge sends one word of it and pulses ``txmm_pre_abort``, and the context discards the
+rest itself (TX MAC merge page, "Link failure"). A cut-through frame can run dry; the merge then
+ends it with /E/, pulses ``txmm_X_drop`` and ``txq`` counts the underrun and raises
 ``TX_CT_UNDERRUN``.
 
 Merge to framer: mPacket word stream, txmm to txfr (``clk_core``, TX line section)
