@@ -269,7 +269,8 @@ Once an mPacket has started, ``txmm_valid`` is high on every cycle the framer ra
 ``txfr_ready`` until eop: the framer never sees a gap inside an mPacket. ``txfr_ready`` follows
 ``ptx_col_en`` by one cycle; at 10G it may be high on two consecutive cycles while the framer's
 hold register refills (TX framer page, "Enable fan-out and the hold register"), and over any
-window its count exceeds the ``ptx_col_en`` count by at most two. Verify and respond mPackets are 60 zero octets with SMD-V or SMD-R and ``txmm_final`` low (mCRC).
+window its count exceeds the ``ptx_col_en`` count by at most two. Verify and respond mPackets
+are 60 zero octets with SMD-V or SMD-R and ``txmm_final`` low (mCRC).
 ``txmm_fc`` (with sop, 1 bit): the mPacket is the framer's own MAC control frame (below); the
 framer counts it as a PAUSE or PFC frame sent.
 
