@@ -177,7 +177,9 @@ At a boundary (no mPacket in progress, output register free), in this order:
    frame is suspended, and only when no express frame is ready (below) or the request has been
    pending for ``VG_TXMM_VR_WAIT`` (4095) cycles ("Verify and respond").
 5. Resume of the suspended preemptable frame: no express frame is ready (below), no MAC control
-   frame is ready, no hold is in effect, and the preemptable head meets the successor rule.
+   frame is ready, no hold is in effect, no link failure in this cycle (the term of "Link
+   failure": the frame is ended instead, step 2), and the preemptable head meets the successor
+   rule.
 6. New preemptable frame: none is suspended, no express or MAC control frame is ready, no hold
    is in effect, and the preemptable head is a frame start of a class that is not paused and
    meets the successor rule.

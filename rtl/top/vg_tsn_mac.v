@@ -441,6 +441,7 @@ module vg_tsn_mac #(
   wire [      7:0] txq_pre_tsid;
   wire [     13:0] txq_pre_len;
   wire             txmm_pre_drop;
+  wire             txmm_pre_abort;
   wire             txmm_valid;
   wire             txfr_ready;
   wire [     63:0] txmm_data;
@@ -761,6 +762,7 @@ module vg_tsn_mac #(
     .txq_pre_tsid       (txq_pre_tsid),
     .txq_pre_len        (txq_pre_len),
     .txmm_pre_drop      (txmm_pre_drop),
+    .txmm_pre_abort     (txmm_pre_abort),
     .txmm_pre_start     (txmm_pre_start),
     .txmm_pre_ret       (txmm_pre_ret),
     .txq_pre_requeue    (txq_pre_requeue),
@@ -866,6 +868,7 @@ module vg_tsn_mac #(
     .txq_pre_tsid       (txq_pre_tsid),
     .txq_pre_len        (txq_pre_len),
     .txmm_pre_drop      (txmm_pre_drop),
+    .txmm_pre_abort     (txmm_pre_abort),
     .txmm_pre_start     (txmm_pre_start),
     .txmm_pre_ret       (txmm_pre_ret),
     .txfr_fc_valid      (txfr_fc_valid),

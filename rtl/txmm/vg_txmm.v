@@ -1,20 +1,21 @@
-// vg_txmm: TX MAC merge (IEEE 802.3 Clause 99 transmit side): express and preemptable read
-// contexts of txq, the framer's MAC control frames and the verify/respond generator into one
-// mPacket word stream to the framer.
-// Function: two-entry lane buffers (ready = !full). At an mPacket boundary, in order: a MAC
-// control frame, the end of a frame suspended at a link failure (one word, err), a verify or
-// respond mPacket (none suspended; no express frame ready, or waited VG_TXMM_VR_WAIT cycles),
-// an express frame, the resume of a suspended preemptable frame, a new preemptable frame. A
-// word moves only if it is its frame's last, a cut, or its successor is there; else the
-// mPacket ends with err (underrun, txmm_X_drop). While preemption is active a preemptable word
-// ends its fragment (cut) when an express or MAC control frame is ready or a hold is in effect
-// and the Clause 99 size rules allow; the frame resumes with SMD-C. A frame start of a paused
-// class (rxm_pause) is never loaded: the lane is discarded and txmm_X_ret has the context
-// return its frames not started. A link failure restarts the verify state machine.
+// vg_txmm: TX MAC merge (IEEE 802.3 Clause 99 transmit side): txq's express and preemptable read
+// contexts, the framer's MAC control frames and the verify/respond generator into one mPacket
+// word stream to the framer. Function: two-entry lane buffers (ready = !full). At an mPacket
+// boundary, in order: a MAC control frame, the end of a frame suspended at a link failure (one
+// SMD-C word with err; txmm_pre_abort then has the context discard the rest, unless its eof
+// word is in the lane), a verify or respond mPacket (none suspended; no express frame ready,
+// or waited VG_TXMM_VR_WAIT cycles), an express frame, the resume of a suspended preemptable
+// frame, a new preemptable frame. A word moves only if it is its frame's last, a cut, or its
+// successor is there; else the mPacket ends with err (underrun, txmm_X_drop). While preemption
+// is active a preemptable word ends its fragment (cut) when an express or MAC control frame is
+// ready or a hold is in effect and the Clause 99 size rules allow; the frame resumes with
+// SMD-C. A paused class's frame start is never loaded: the lane is discarded and txmm_X_ret has
+// the context return its frames not started. A link failure restarts the verify state machine.
 // Latency: two cycles from txq_X_valid to txmm_valid; one word per cycle per mPacket; a cut is
 // decided in the cycle the express frame becomes ready.
 // Handshakes: lane streams valid/ready in, txmm valid/ready out (valid and word stable until
-// taken); done, drop, start, ret, irq and statistics outputs are one-cycle registered pulses.
+// taken; txmm_pre_ready also low from a link-failure end decision to its txmm_pre_abort); done,
+// drop, abort, start, ret, irq and statistics outputs are one-cycle registered pulses.
 // Power: readies, txmm_valid, irq events and the register ack are ANDed with pwr_run_txmm;
 // txmm_idle (registered) is 1 when no word, request, timer, event or access is pending.
 module vg_txmm #(
@@ -55,6 +56,8 @@ module vg_txmm #(
   input  wire [            7:0] txq_pre_tsid,
   input  wire [           13:0] txq_pre_len,
   output reg                    txmm_pre_drop,
+  // Link-failure end of the suspended frame: the context discards its rest (one cycle)
+  output reg                    txmm_pre_abort,
   output reg                    txmm_pre_start,
   output reg                    txmm_pre_ret,
   // MAC control frame source from txfr
@@ -227,6 +230,9 @@ module vg_txmm #(
   wire [   2:0] full;
   wire [   2:0] empty;
   wire [   2:0] pop;
+  // The preemptable lane takes no word while a link-failure end is pending ("Merge state").
+  wire          pre_hold;
+  wire [   2:0] push = in_valid & ~full & {1'b1, !pre_hold, 1'b1};
 
   assign in_word[L_EXP] = {txq_exp_data, txq_exp_nbytes, txq_exp_sof, txq_exp_eof, txq_exp_err,
                            txq_exp_class, txq_exp_tscmd, txq_exp_tsid, txq_exp_len};
@@ -236,7 +242,7 @@ module vg_txmm #(
                           VG_TSCMD_NONE, 8'd0, 14'd0};
   // A closed merge shows not-ready: no word is pushed on an edge the merge does not see.
   assign txmm_exp_ready = !full[L_EXP] && pwr_run_txmm;
-  assign txmm_pre_ready = !full[L_PRE] && pwr_run_txmm;
+  assign txmm_pre_ready = !full[L_PRE] && !pre_hold && pwr_run_txmm;
   assign txmm_fc_ready = !full[L_FC] && pwr_run_txmm;
 
   wire [63:0] h_data   [0:2];
@@ -263,7 +269,7 @@ module vg_txmm #(
       ) u_buf (
         .clk    (clk_core),
         .rst_n  (dp_rst_core_n),
-        .wr_en  (in_valid[x] && !full[x]),
+        .wr_en  (push[x]),
         .wr_data(in_word[x]),
         .full   (full[x]),
         .rd_en  (pop[x]),
@@ -274,7 +280,7 @@ module vg_txmm #(
       assign {h_data[x], h_nbytes[x], h_sof[x], h_eof[x], h_err[x], h_class[x], h_tscmd[x],
               h_tsid[x], h_len[x]} = head[x];
       // Successor: a second word stored, or the head alone and a push in this cycle.
-      assign has_succ[x] = full[x] || (!empty[x] && in_valid[x]);
+      assign has_succ[x] = full[x] || (!empty[x] && push[x]);
       assign movable[x]  = !empty[x] && (h_eof[x] || has_succ[x]);
       assign start_ok[x] = movable[x] && h_sof[x];
     end
@@ -296,7 +302,7 @@ module vg_txmm #(
   reg  [13:0] rem_q;  // octets of the frame not yet loaded
   reg  [ 2:0] vr_idx_q;  // word index of the verify/respond mPacket
   reg         abort_q;  // the suspended frame is to be ended (link failure)
-  reg         adisc_q;  // the rest of an ended frame is being discarded up to its eof
+  reg  [ 1:0] pre_neof_q;  // eof words in the preemptable lane (0 to 2)
 
   wire        out_free = !out_v_q || txfr_ready;
   wire        bnd = out_free && !in_mpkt_q;
@@ -337,6 +343,11 @@ module vg_txmm #(
       (!empty[L_EXP] && h_sof[L_EXP] && !exp_pz && !rdisc_q[0]);
   wire exp_rdy = exp_rdy_w;
 
+  // From the cycle after the link-failure end is decided (abort_q) to the cycle of
+  // txmm_pre_abort the preemptable lane takes no word: no word of the ended frame enters after
+  // the decision, and the context never transfers the frame's eof word in the pulse's cycle.
+  assign pre_hold = abort_q || txmm_pre_abort;
+
   // Boundary selection, in priority order.
   wire can_fc = start_ok[L_FC];
   wire can_abt = susp_q && abort_q && !empty[L_PRE];
@@ -346,7 +357,10 @@ module vg_txmm #(
   wire vr_force = vrw_q == VG_TXMM_VR_WAIT;
   wire can_vr = vr_req && !susp_q && (!exp_rdy || vr_force);
   wire can_exp = start_ok[L_EXP] && !exp_pz && !rdisc_q[0];
-  wire can_res = susp_q && movable[L_PRE] && !exp_rdy && !fc_rdy && !hold_eff;
+  // No resume in a cycle of link failure: the frame is ended instead (abort_q is set in that
+  // cycle). A resume there would leave abort_q set with the frame in progress and its lane
+  // closed (pre_hold).
+  wire can_res = susp_q && !link_fail && movable[L_PRE] && !exp_rdy && !fc_rdy && !hold_eff;
   wire       can_pre = !susp_q && start_ok[L_PRE] && !exp_rdy && !fc_rdy && !hold_eff &&
                        !pre_pz && !rdisc_q[1];
 
@@ -391,8 +405,8 @@ module vg_txmm #(
   wire word_last = sel_vr ? vr_last : (h_eof[fsel] || underrun || cut_now || start_abt);
   wire frame_end = load && !sel_vr && (h_eof[fsel] || underrun);
 
-  // Heads that are not frame starts outside their mPacket (rest of a frame ended by underrun)
-  // are discarded; the suspended preemptable frame's words are kept.
+  // Heads that are not frame starts outside their mPacket (rest of a frame ended by underrun or
+  // by a link failure) are discarded; the suspended preemptable frame's words are kept.
   wire [2:0] stale;
   assign stale[L_EXP] = !empty[L_EXP] && !h_sof[L_EXP] && !(in_mpkt_q && lane_q == L_EXP);
   assign stale[L_PRE] = !empty[L_PRE] && !h_sof[L_PRE] && !in_pre && !susp_q;
@@ -400,9 +414,6 @@ module vg_txmm #(
 
   assign pop[L_EXP] = (load && sel == L_EXP) || stale[L_EXP] || ret_exp ||
                       (rdisc_q[0] && !empty[L_EXP]);
-  // The rest of a frame ended after a link failure is not a frame start: it leaves as stale
-  // words, and its eof word ends the discard (adisc_q) with the frame's done pulse.
-  wire adisc_eof = adisc_q && stale[L_PRE] && h_eof[L_PRE];
   assign pop[L_PRE] = (load && sel == L_PRE) || stale[L_PRE] || ret_pre ||
                       (rdisc_q[1] && !empty[L_PRE]);
   assign pop[L_FC]  = (load && sel == L_FC) || stale[L_FC];
@@ -464,7 +475,6 @@ module vg_txmm #(
       fcnt_q     <= 2'd0;
       susp_q     <= 1'b0;
       abort_q    <= 1'b0;
-      adisc_q    <= 1'b0;
       pfc_q      <= 2'd0;
       fragc_q    <= 2'd0;
       cuttable_q <= 1'b0;
@@ -492,11 +502,6 @@ module vg_txmm #(
       end else if ((susp_q || cut_now) && link_fail) begin
         abort_q <= 1'b1;
       end
-      if (start_abt && !h_eof[L_PRE]) begin
-        adisc_q <= 1'b1;
-      end else if (adisc_eof) begin
-        adisc_q <= 1'b0;
-      end
       if (pre_load) begin
         cut_ok_q <= cut_ok_next;
         fragw_q  <= fragw_next;
@@ -507,6 +512,20 @@ module vg_txmm #(
   always @(posedge clk_core) begin
     if (pre_load) begin
       rem_q <= rem_cur - 14'd8;
+    end
+  end
+
+  // Eof words in the preemptable lane. At a link-failure end the head is the ended frame's word,
+  // so an eof word in the lane is that frame's: its eof word has been taken from the context and
+  // txmm_pre_abort is not sent. A frame of one word may put a second eof word behind it.
+  wire [1:0] pre_neof_next = pre_neof_q + {1'b0, push[L_PRE] && txq_pre_eof} -
+      {1'b0, pop[L_PRE] && h_eof[L_PRE]};
+
+  always @(posedge clk_core or negedge dp_rst_core_n) begin
+    if (!dp_rst_core_n) begin
+      pre_neof_q <= 2'd0;
+    end else begin
+      pre_neof_q <= pre_neof_next;
     end
   end
 
@@ -592,7 +611,7 @@ module vg_txmm #(
   end
 
   // ---------------------------------------------------------------------------------------
-  // Drop, done, preemption and hold status
+  // Drop, abort, done, preemption and hold status
   // ---------------------------------------------------------------------------------------
   wire pre_busy = in_pre || (out_v_q && txmm_pmac);
   wire exp_busy = (in_mpkt_q && lane_q != L_PRE) || (out_v_q && !txmm_pmac);
@@ -622,6 +641,7 @@ module vg_txmm #(
     if (!dp_rst_core_n) begin
       txmm_exp_drop       <= 1'b0;
       txmm_pre_drop       <= 1'b0;
+      txmm_pre_abort      <= 1'b0;
       txmm_exp_done       <= 1'b0;
       txmm_pre_done       <= 1'b0;
       txmm_preempt_active <= 1'b0;
@@ -629,8 +649,10 @@ module vg_txmm #(
     end else begin
       txmm_exp_drop       <= underrun && sel_exp;
       txmm_pre_drop       <= underrun && sel_pre;
+      txmm_pre_abort      <= start_abt && (pre_neof_q == 2'd0);
       txmm_exp_done       <= frame_end && sel_exp;
-      txmm_pre_done       <= (frame_end && sel_pre) || adisc_eof;
+      // A link-failure end finishes the frame with its aborting word.
+      txmm_pre_done       <= (frame_end && sel_pre) || start_abt;
       txmm_preempt_active <= preempt_d;
       txmm_hold_active    <= hold_act_d;
     end
@@ -688,9 +710,10 @@ module vg_txmm #(
   assign idle_next = (&empty) && !out_v_q && !in_mpkt_q && !susp_q && vr_quiet &&
       !txq_exp_valid && !txq_pre_valid && !txfr_fc_valid &&
       !rxm_verify_rx && !rxm_respond_rx && !pwr_mm_link_chg && (link_ok_d_q == pwr_link_ok) &&
-      !abort_q && !adisc_q &&
+      !abort_q &&
       (hold_act_d == txmm_hold_active) && (preempt_d == txmm_preempt_active) &&
-      !txmm_exp_drop && !txmm_pre_drop && !txmm_exp_done && !txmm_pre_done && !txmm_st_valid &&
+      !txmm_exp_drop && !txmm_pre_drop && !txmm_pre_abort &&
+      !txmm_exp_done && !txmm_pre_done && !txmm_st_valid &&
       !txmm_exp_start && !txmm_pre_start && !txmm_exp_ret && !txmm_pre_ret && (rdisc_q == 2'b00) &&
       (vrw_q == 12'd0) &&
       !rb_req_txmm && !rb_ack_w;

@@ -104,6 +104,8 @@ module vg_txq #(
   output wire [               7:0] txq_pre_tsid,
   output wire [              13:0] txq_pre_len,
   input  wire                      txmm_pre_drop,
+  // Link-failure end of the frame presented (one cycle): discarded as after a drop, not counted
+  input  wire                      txmm_pre_abort,
   input  wire                      txmm_pre_start,
   input  wire                      txmm_pre_ret,
   output wire                      txq_pre_requeue,
@@ -445,6 +447,12 @@ module vg_txq #(
     .requeue  (exp_requeue)
   );
 
+  // The preemptable frame presented is ended early by an underrun or a link-failure end: the
+  // context discards it the same way either way; only the underrun is counted (u_ctl).
+  wire pre_end = txmm_pre_drop || txmm_pre_abort;
+  // A merge pulse that keeps the core side from being quiet (not counted).
+  wire mm_ev = txmm_exp_start || txmm_pre_start || txmm_exp_ret || txmm_pre_ret || txmm_pre_abort;
+
   vg_txq_rdctx #(
     .LINE_W(LW),
     .PW    (PW),
@@ -491,7 +499,7 @@ module vg_txq #(
     .o_tscmd  (txq_pre_tscmd),
     .o_tsid   (txq_pre_tsid),
     .o_len    (txq_pre_len),
-    .o_drop   (txmm_pre_drop),
+    .o_drop   (pre_end),
     .i_start  (txmm_pre_start),
     .i_ret    (txmm_pre_ret),
     .rq_valid (pre_rq_valid),
@@ -569,7 +577,7 @@ module vg_txq #(
     .tail_ev      (tail_ev_core),
     .exp_drop     (txmm_exp_drop),
     .pre_drop     (txmm_pre_drop),
-    .mm_ev        (txmm_exp_start || txmm_pre_start || txmm_exp_ret || txmm_pre_ret),
+    .mm_ev        (mm_ev),
     .txq_irq_ev   (txq_irq_ev),
     .txq_st_valid (txq_st_valid),
     .txq_st_len   (txq_st_len),

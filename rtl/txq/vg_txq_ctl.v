@@ -4,9 +4,9 @@
 // status per class (vg_txq_space, to the host side), the register window (vg_txq_regs), the
 // interrupt events (TX_CT_UNDERRUN, TX_DROP), the statistics event record (vg_txq_st), the run
 // masks of the context valids and the register ack, and the core idle flag: the host FIFO
-// shows no beat, every block of the unit is idle, no grant, underrun drop or register access
-// arrives and no event or record is pending, for CORE_QUIET cycles in a row (TX queue page,
-// "Clock gating").
+// shows no beat, every block of the unit is idle, no grant, underrun drop, merge pulse or
+// register access arrives and no event or record is pending, for CORE_QUIET cycles in a row (TX
+// queue page, "Clock gating").
 // Latency: max_pay one edge after pwr_max_len; interrupt events one edge after their cause;
 // register answers one cycle after the request; txq_core_idle registered.
 // Handshakes: rb_req one cycle, answered in the next (rb_ack masked with pwr_run).
@@ -54,7 +54,8 @@ module vg_txq_ctl #(
   input  wire                 tail_ev,
   input  wire                 exp_drop,
   input  wire                 pre_drop,
-  // a merge frame-start or return pulse this cycle (the core side is not quiet)
+  // a merge frame-start, return or link-failure end pulse this cycle (the core side is not
+  // quiet; a link-failure end is not an underrun and is not counted here)
   input  wire                 mm_ev,
   // Interrupt events: [0] TX_CT_UNDERRUN, [1] TX_DROP
   output wire [          1:0] txq_irq_ev,

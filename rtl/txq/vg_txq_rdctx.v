@@ -9,9 +9,9 @@
 // (at most two frames not started). Lines land in a prefetch FIFO of PF lines with sideband;
 // the output presents one 64-bit word at a time (first word fall through); a store-and-forward
 // frame is held back until min(nlines, HOLD) lines are stored (not one taken while linked open,
-// even if its done comes before its first read). o_drop (underrun) discards the
-// frame's FIFO lines and walks the rest without reads. i_ret returns the frames not started,
-// newest first, to their queues (rq_*), then pulses requeue once per frame.
+// even if its done comes before its first read). o_drop (the merge ended the frame presented:
+// underrun, link-failure end) drops its lines and walks its rest without reads. i_ret returns the
+// frames not started, newest first, to their queues (rq_*), then pulses requeue once per frame.
 // Latency: take to first buffer request 0 cycles; a request granted in cycle n gives the word
 // at the output in cycle n + 3 (bypass), n + 4 through the FIFO. busy from the cycle after the
 // grant until the last read is issued and the last page queued or the frame parked, and during
@@ -501,7 +501,11 @@ module vg_txq_rdctx #(
   assign last_w        = wp_q == h_sb[SB_NW_LSB+:WPLW];
   assign xfer          = o_valid && o_ready;
   assign pf_pop        = (xfer && last_w) || h_disc;
-  assign out_drop_mine = o_drop && act_q && (tag_q == out_tag_q);
+  // The frame the merge ended is the one presented (out_tag_q). It is the frame being walked only
+  // if that has started: frames before it have been taken whole, so their walks have ended, and
+  // frames walked behind it (parked or in the walk registers) have not started. The one-bit tag
+  // alone would also match the frame two takes later, walked while this one is still presented.
+  assign out_drop_mine = o_drop && act_q && wst_q && (tag_q == out_tag_q);
   // Credits: one per line stored in or in flight towards the prefetch FIFO (or presented from
   // the bypass and not yet used up).
   assign cred_next     = cred_q - {{(CW - 1) {1'b0}}, (issue && !c_disc)} +
@@ -514,10 +518,15 @@ module vg_txq_rdctx #(
     end else if (xfer) begin
       wp_next = wp_q + {{(WPLW - 1) {1'b0}}, 1'b1};
     end
+    // Discard of the ended frame's lines: it ends at the first line of another frame, or when no
+    // line is stored or in flight (its walk reads no more lines after the o_drop cycle), so that
+    // the context is idle after the last frame.
     odisc_next = odisc_q;
     if (o_drop) begin
       odisc_next = 1'b1;
     end else if (odisc_q && hd_v && (h_sb[SB_TAG] != odisc_tag_q)) begin
+      odisc_next = 1'b0;
+    end else if (odisc_q && pf_empty && !s1_v_q && !s2_v_q && !s3_v_q) begin
       odisc_next = 1'b0;
     end
     // Output inside a frame: from a word that is not the last to the last word or a drop.
