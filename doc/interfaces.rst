@@ -213,8 +213,9 @@ txmm_pre_abort      1    one-cycle, registered, preemptable context only: the me
                          failure"); the context discards the frame's remaining words itself and
                          does not present them, as for a drop, but counts no underrun and raises
                          no interrupt. Only while the frame's eof word has not been taken;
-                         ``txmm_pre_ready`` is low from the abort decision to this pulse, so no
-                         word of the frame is taken in its cycle
+                         ``txmm_pre_ready`` is low from the abort decision to this pulse (but
+                         for one word into an empty lane), so no word of the frame is taken in
+                         its cycle
 txmm_X_start        1    one-cycle, registered: the merge loaded the first word of a frame of
                          context X (its first mPacket) into its output register; the frame is
                          on the line. One pulse per frame, in the context's order

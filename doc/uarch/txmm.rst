@@ -400,13 +400,14 @@ merge's clock is stopped still restarts verification (power page, "Clock gating"
   ``txmm_pre_abort`` pulses in the cycle after the word is loaded, and the context discards the
   frame's remaining words itself and returns its pages, as after a drop, without counting an
   underrun (TX queue manager page, "Frames the merge ended early"); if the eof word is already in
-  the lane, no pulse is sent. Either way the frame's words left in the lane (at most two) are
-  discarded as stale words. ``txmm_pre_ready`` is low while the abort flag is set and in the cycle
-  of ``txmm_pre_abort``, so the lane takes no word of the frame after the decision and the pulse
-  never meets the transfer of its eof word. Reading the rest to its end instead would read both
-  contexts at the line rate at once (an express frame is on the line meanwhile), which the buffer
-  port does not carry in every configuration (TX queue manager page, "Packet-buffer arbitration").
-  The end is a ``VG_STM_LINK_ABORT`` event (statistics counter ``MM_LINK_ABORT``).
+  the lane, no pulse is sent. Either way the frame's words left in the lane (at most one after the
+  aborting word) are discarded as stale words. ``txmm_pre_ready`` is low while the abort flag is
+  set and the lane holds a word, and in the cycle of ``txmm_pre_abort``, so the lane takes no word
+  of the frame after the decision (an empty lane takes one, which the end then sends) and the
+  pulse never meets the transfer of its eof word. Reading the rest to its end instead would read
+  both contexts at the line rate at once (an express frame is on the line meanwhile), which the
+  buffer port does not carry in every configuration (TX queue manager page, "Packet-buffer
+  arbitration"). The end is a ``VG_STM_LINK_ABORT`` event (statistics counter ``MM_LINK_ABORT``).
 * A preemptable frame in progress (not suspended) and express frames are not touched: the
   framer's RS fault reaction decides what the line carries during a fault (TX framer page).
 * ``MERGE_EN`` or ``VERIFY_DIS`` changing does not end a suspended frame: it is resumed and

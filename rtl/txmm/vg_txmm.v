@@ -346,7 +346,9 @@ module vg_txmm #(
   // From the cycle after the link-failure end is decided (abort_q) to the cycle of
   // txmm_pre_abort the preemptable lane takes no word: no word of the ended frame enters after
   // the decision, and the context never transfers the frame's eof word in the pulse's cycle.
-  assign pre_hold = abort_q || txmm_pre_abort;
+  // An empty lane still takes one word (a context that ran dry at the cut would otherwise leave
+  // the end waiting for ever); it is counted in pre_neof_q if it is the eof word.
+  assign pre_hold = (abort_q && !empty[L_PRE]) || txmm_pre_abort;
 
   // Boundary selection, in priority order.
   wire can_fc = start_ok[L_FC];
