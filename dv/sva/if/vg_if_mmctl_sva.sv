@@ -19,10 +19,22 @@
 //   mPacket stream ("a hold has taken effect (no preemptable mPacket is on the line)");
 // - while tsel_hold_req has been high with preemption active for HOLD_LAG cycles, no new
 //   preemptable frame (SMD-S mPacket) starts;
+// - pace of the merge per read context X ("Read-context word streams, txq to txmm"): over any
+//   run of cycles the merge takes at most PACE_AHEAD (3: two lane-buffer words and the output
+//   register) words more from context X (txq_X_valid && txmm_X_ready) than there are cycles
+//   with txfr_ready high in the run. A saturating count, max(0, count + taken - txfr_ready),
+//   is the largest excess over the runs that end in this cycle; it includes the cycle's own
+//   transfer and txfr_ready and is checked in every cycle. "The count starts again after a
+//   txmm_X_drop or txmm_X_ret": the cycle of the pulse still belongs to the old count (its
+//   transfer and txfr_ready are counted and checked there), and the new count starts at zero
+//   in the cycle after it, so a run that holds the pulse's cycle ends there. Checked on every
+//   word taken, also on the rest of a frame that the merge discards after a link failure;
+//   txfr_ready is counted for both contexts, whichever mPacket takes the cycle;
 // - the levels and pulses are known out of reset.
 module vg_if_mmctl_sva #(
   parameter int MAX_PENDING = 2,
-  parameter int HOLD_LAG    = 40
+  parameter int HOLD_LAG    = 40,
+  parameter int PACE_AHEAD  = 3
 ) (
   // clock and datapath reset (clk_core)
   input logic       clk,
@@ -113,6 +125,30 @@ module vg_if_mmctl_sva #(
     end
   end
 
+  // Pace counts per context: the largest excess of words taken over txfr_ready cycles, over
+  // the runs that end in the cycle before and start after the context's last drop or return;
+  // the _now values include this cycle: max(0, count + taken - txfr_ready).
+  logic [7:0] exp_pace_q;
+  logic [7:0] pre_pace_q;
+  wire  [8:0] exp_pace_sum = 9'(exp_pace_q) + 9'(exp_valid && exp_ready);
+  wire  [8:0] pre_pace_sum = 9'(pre_pace_q) + 9'(pre_valid && pre_ready);
+  wire  [8:0] exp_pace_now = exp_pace_sum - 9'(mp_ready && (exp_pace_sum != 9'd0));
+  wire  [8:0] pre_pace_now = pre_pace_sum - 9'(mp_ready && (pre_pace_sum != 9'd0));
+
+  // Next counts: zero after a drop or return of the context, else the count of this cycle,
+  // held at 255 so that an excess does not wrap.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      exp_pace_q <= '0;
+      pre_pace_q <= '0;
+    end else begin
+      if (exp_drop || exp_ret) exp_pace_q <= '0;
+      else exp_pace_q <= exp_pace_now[8] ? 8'hff : exp_pace_now[7:0];
+      if (pre_drop || pre_ret) pre_pace_q <= '0;
+      else pre_pace_q <= pre_pace_now[8] ? 8'hff : pre_pace_now[7:0];
+    end
+  end
+
   a_verify_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) verify_rx |=> !verify_rx)
   else $error("vg_if_mmctl_sva (rxmac -> txmm): rxm_verify_rx high on consecutive cycles");
@@ -188,6 +224,24 @@ module vg_if_mmctl_sva #(
     $error(
         "vg_if_mmctl_sva (tsel -> txmm): preemptable frame started %0d cycles into tsel_hold_req",
         hold_cnt_q
+    );
+
+  a_exp_pace :
+  assert property (@(posedge clk) disable iff (!rst_n) exp_pace_now <= 9'(PACE_AHEAD))
+  else
+    $error(
+        "vg_if_mmctl_sva (txq -> txmm): express words taken %0d ahead of txfr_ready, limit %0d",
+        exp_pace_now,
+        PACE_AHEAD
+    );
+
+  a_pre_pace :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_pace_now <= 9'(PACE_AHEAD))
+  else
+    $error(
+        "vg_if_mmctl_sva (txq -> txmm): preemptable words taken %0d ahead of txfr_ready, limit %0d",
+        pre_pace_now,
+        PACE_AHEAD
     );
 
   a_known :
