@@ -128,12 +128,25 @@ module vg_if_mmctl_sva #(
   // Pace counts per context: the largest excess of words taken over txfr_ready cycles, over
   // the runs that end in the cycle before and start after the context's last drop or return;
   // the _now values include this cycle: max(0, count + taken - txfr_ready).
-  logic [7:0] exp_pace_q;
-  logic [7:0] pre_pace_q;
-  wire  [8:0] exp_pace_sum = 9'(exp_pace_q) + 9'(exp_valid && exp_ready);
-  wire  [8:0] pre_pace_sum = 9'(pre_pace_q) + 9'(pre_valid && pre_ready);
-  wire  [8:0] exp_pace_now = exp_pace_sum - 9'(mp_ready && (exp_pace_sum != 9'd0));
-  wire  [8:0] pre_pace_now = pre_pace_sum - 9'(mp_ready && (pre_pace_sum != 9'd0));
+  logic [ 7:0] exp_pace_q;
+  logic [ 7:0] pre_pace_q;
+  wire  [ 8:0] exp_pace_sum = 9'(exp_pace_q) + 9'(exp_valid && exp_ready);
+  wire  [ 8:0] pre_pace_sum = 9'(pre_pace_q) + 9'(pre_valid && pre_ready);
+  wire  [ 8:0] exp_pace_now = exp_pace_sum - 9'(mp_ready && (exp_pace_sum != 9'd0));
+  wire  [ 8:0] pre_pace_now = pre_pace_sum - 9'(mp_ready && (pre_pace_sum != 9'd0));
+
+  // For the failure message only: the run of the largest excess (it starts after the last
+  // cycle whose count was zero), its first cycle's time and its words and txfr_ready cycles.
+  time         exp_run_t0_q;
+  time         pre_run_t0_q;
+  logic [15:0] exp_run_words_q;
+  logic [15:0] exp_run_ready_q;
+  logic [15:0] pre_run_words_q;
+  logic [15:0] pre_run_ready_q;
+  wire  [15:0] exp_run_words = exp_run_words_q + 16'(exp_valid && exp_ready);
+  wire  [15:0] exp_run_ready = exp_run_ready_q + 16'(mp_ready);
+  wire  [15:0] pre_run_words = pre_run_words_q + 16'(pre_valid && pre_ready);
+  wire  [15:0] pre_run_ready = pre_run_ready_q + 16'(mp_ready);
 
   // Next counts: zero after a drop or return of the context, else the count of this cycle,
   // held at 255 so that an excess does not wrap.
@@ -146,6 +159,25 @@ module vg_if_mmctl_sva #(
       else exp_pace_q <= exp_pace_now[8] ? 8'hff : exp_pace_now[7:0];
       if (pre_drop || pre_ret) pre_pace_q <= '0;
       else pre_pace_q <= pre_pace_now[8] ? 8'hff : pre_pace_now[7:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || exp_drop || exp_ret || (exp_pace_now == 9'd0)) begin
+      exp_run_words_q <= '0;
+      exp_run_ready_q <= '0;
+      exp_run_t0_q    <= $time;
+    end else begin
+      exp_run_words_q <= exp_run_words;
+      exp_run_ready_q <= exp_run_ready;
+    end
+    if (!rst_n || pre_drop || pre_ret || (pre_pace_now == 9'd0)) begin
+      pre_run_words_q <= '0;
+      pre_run_ready_q <= '0;
+      pre_run_t0_q    <= $time;
+    end else begin
+      pre_run_words_q <= pre_run_words;
+      pre_run_ready_q <= pre_run_ready;
     end
   end
 
@@ -230,18 +262,30 @@ module vg_if_mmctl_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) exp_pace_now <= 9'(PACE_AHEAD))
   else
     $error(
-        "vg_if_mmctl_sva (txq -> txmm): express words taken %0d ahead of txfr_ready, limit %0d",
+        {
+          "vg_if_mmctl_sva (txq -> txmm): express words taken %0d ahead of txfr_ready, limit",
+          " %0d: %0d words and %0d txfr_ready cycles in the run from the edge at %0t"
+        },
         exp_pace_now,
-        PACE_AHEAD
+        PACE_AHEAD,
+        exp_run_words,
+        exp_run_ready,
+        exp_run_t0_q
     );
 
   a_pre_pace :
   assert property (@(posedge clk) disable iff (!rst_n) pre_pace_now <= 9'(PACE_AHEAD))
   else
     $error(
-        "vg_if_mmctl_sva (txq -> txmm): preemptable words taken %0d ahead of txfr_ready, limit %0d",
+        {
+          "vg_if_mmctl_sva (txq -> txmm): preemptable words taken %0d ahead of txfr_ready,",
+          " limit %0d: %0d words and %0d txfr_ready cycles in the run from the edge at %0t"
+        },
         pre_pace_now,
-        PACE_AHEAD
+        PACE_AHEAD,
+        pre_run_words,
+        pre_run_ready,
+        pre_run_t0_q
     );
 
   a_known :
