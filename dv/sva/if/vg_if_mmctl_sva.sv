@@ -262,12 +262,8 @@ module vg_if_mmctl_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) exp_pace_now <= 9'(PACE_AHEAD))
   else
     $error(
-        {
-          "vg_if_mmctl_sva (txq -> txmm): express words taken %0d ahead of txfr_ready, limit",
-          " %0d: %0d words and %0d txfr_ready cycles in the run from the edge at %0t"
-        },
+        "vg_if_mmctl_sva (txmm): exp words %0d ahead of txfr_ready (%0d taken, %0d ready from %0t)",
         exp_pace_now,
-        PACE_AHEAD,
         exp_run_words,
         exp_run_ready,
         exp_run_t0_q
@@ -277,12 +273,8 @@ module vg_if_mmctl_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) pre_pace_now <= 9'(PACE_AHEAD))
   else
     $error(
-        {
-          "vg_if_mmctl_sva (txq -> txmm): preemptable words taken %0d ahead of txfr_ready,",
-          " limit %0d: %0d words and %0d txfr_ready cycles in the run from the edge at %0t"
-        },
+        "vg_if_mmctl_sva (txmm): pre words %0d ahead of txfr_ready (%0d taken, %0d ready from %0t)",
         pre_pace_now,
-        PACE_AHEAD,
         pre_run_words,
         pre_run_ready,
         pre_run_t0_q
