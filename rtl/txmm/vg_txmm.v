@@ -401,9 +401,13 @@ module vg_txmm #(
   assign pop[L_EXP] = (load && sel == L_EXP) || stale[L_EXP] || ret_exp ||
                       (rdisc_q[0] && !empty[L_EXP]);
   // The rest of a frame ended after a link failure is not a frame start: it leaves as stale
-  // words, and its eof word ends the discard (adisc_q) with the frame's done pulse.
-  wire adisc_eof = adisc_q && stale[L_PRE] && h_eof[L_PRE];
-  assign pop[L_PRE] = (load && sel == L_PRE) || stale[L_PRE] || ret_pre ||
+  // words at the line's pace, one in each cycle with txfr_ready high (the cycles a sent frame
+  // would move a word), so the context is read no faster than for a frame on the line. Its eof
+  // word ends the discard (adisc_q) with the frame's done pulse. Other stale words (the rest of
+  // a frame ended by underrun) go one per cycle.
+  wire stale_pop_pre = stale[L_PRE] && (!adisc_q || txfr_ready);
+  wire adisc_eof = adisc_q && stale_pop_pre && h_eof[L_PRE];
+  assign pop[L_PRE] = (load && sel == L_PRE) || stale_pop_pre || ret_pre ||
                       (rdisc_q[1] && !empty[L_PRE]);
   assign pop[L_FC]  = (load && sel == L_FC) || stale[L_FC];
   assign vr_start   = start_vr;
