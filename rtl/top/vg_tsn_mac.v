@@ -895,6 +895,7 @@ module vg_tsn_mac #(
     .txmm_st_vec        (txmm_st_vec),
     .txmm_valid         (txmm_valid),
     .txfr_ready         (txfr_ready),
+    .ptx_col_en         (ptx_col_en),
     .txmm_data          (txmm_data),
     .txmm_nbytes        (txmm_nbytes),
     .txmm_sop           (txmm_sop),

@@ -91,6 +91,8 @@ module vg_txmm #(
   // mPacket stream to txfr
   output wire                   txmm_valid,
   input  wire                   txfr_ready,
+  // TX line section column enable from pcs_tx (ungated register): paces the link-failure discard
+  input  wire                   ptx_col_en,
   output reg  [           63:0] txmm_data,
   output reg  [            3:0] txmm_nbytes,
   output reg                    txmm_sop,
@@ -401,11 +403,12 @@ module vg_txmm #(
   assign pop[L_EXP] = (load && sel == L_EXP) || stale[L_EXP] || ret_exp ||
                       (rdisc_q[0] && !empty[L_EXP]);
   // The rest of a frame ended after a link failure is not a frame start: it leaves as stale
-  // words at the line's pace, one in each cycle with txfr_ready high (the cycles a sent frame
-  // would move a word), so the context is read no faster than for a frame on the line. Its eof
-  // word ends the discard (adisc_q) with the frame's done pulse. Other stale words (the rest of
-  // a frame ended by underrun) go one per cycle.
-  wire stale_pop_pre = stale[L_PRE] && (!adisc_q || txfr_ready);
+  // words at the line's pace, one in each cycle with ptx_col_en high (the line's word slots,
+  // which run also while no mPacket is on the line; txfr_ready is high only inside one), so the
+  // context is read no faster than for a frame on the line. Its eof word ends the discard
+  // (adisc_q) with the frame's done pulse. Other stale words (the rest of a frame ended by
+  // underrun) go one per cycle.
+  wire stale_pop_pre = stale[L_PRE] && (!adisc_q || ptx_col_en);
   wire adisc_eof = adisc_q && stale_pop_pre && h_eof[L_PRE];
   assign pop[L_PRE] = (load && sel == L_PRE) || stale_pop_pre || ret_pre ||
                       (rdisc_q[1] && !empty[L_PRE]);
