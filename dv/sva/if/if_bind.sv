@@ -4,6 +4,8 @@
 // vg_pwr_glb_regs. ACK_LATENCY is the answer latency given on the unit's microarchitecture
 // page (0: none given, only the 1..15 cycle rule is checked).
 // Compile with the RTL, dv/sva/if/vg_if_*_sva.sv and -Irtl/include.
+// A connection to a name that the bound unit lacks is an error, not an implicit net.
+`default_nettype none
 
 // ---- txq: read-context streams with their grants, host TX stimulus, register window
 bind vg_txq vg_if_txq_ctx_sva #(
@@ -26,7 +28,8 @@ bind vg_txq vg_if_txq_ctx_sva #(
   .tsid       (txq_exp_tsid),
   .len        (txq_exp_len),
   .drop       (txmm_exp_drop),
-  .ret        (txmm_exp_ret)
+  .ret        (txmm_exp_ret),
+  .abort      (1'b0)
 );
 
 bind vg_txq vg_if_txq_ctx_sva #(
@@ -49,7 +52,8 @@ bind vg_txq vg_if_txq_ctx_sva #(
   .tsid       (txq_pre_tsid),
   .len        (txq_pre_len),
   .drop       (txmm_pre_drop),
-  .ret        (txmm_pre_ret)
+  .ret        (txmm_pre_ret),
+  .abort      (txmm_pre_abort)
 );
 
 bind vg_txq vg_if_axis_tx_sva #(
@@ -343,3 +347,4 @@ bind vg_pwr_rb_bridge vg_if_rb_bridge_sva #(
   .rb_rdata(rb_rdata),
   .rb_err  (rb_err)
 );
+`default_nettype wire

@@ -3,6 +3,8 @@
 // streams, the grants, the control frame source and the mPacket stream are all wires of the
 // top level (doc/interfaces.rst names). Compile with the RTL, the two checkers and
 // -Irtl/include.
+// A connection to a name that the bound unit lacks is an error, not an implicit net.
+`default_nettype none
 bind vg_tsn_mac vg_if_mmctl_sva u_if_mmctl_sva (
   .clk           (clk_core),
   .rst_n         (dp_rst_core_n),
@@ -25,6 +27,7 @@ bind vg_tsn_mac vg_if_mmctl_sva u_if_mmctl_sva (
   .pre_ready     (txmm_pre_ready),
   .pre_eof       (txq_pre_eof),
   .pre_drop      (txmm_pre_drop),
+  .pre_abort     (txmm_pre_abort),
   .mp_valid      (txmm_valid),
   .mp_ready      (txfr_ready),
   .mp_sop        (txmm_sop),
@@ -54,3 +57,4 @@ bind vg_tsn_mac vg_if_fcsrc_sva u_if_fcsrc_sva (
   .mp_final(txmm_final),
   .mp_fc   (txmm_fc)
 );
+`default_nettype wire

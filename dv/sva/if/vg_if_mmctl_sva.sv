@@ -5,7 +5,8 @@
 // - rxm_verify_rx and rxm_respond_rx are one-cycle events (an SMD-V or SMD-R mPacket lasts
 //   eight words, so two events are never on consecutive cycles), never together;
 // - txmm_exp_done / txmm_pre_done: one pulse per frame of that context, for a frame whose eof
-//   word the merge took (or that it dropped): never more pulses than frames ended, never more
+//   word the merge took (or that it dropped, or for pre ended by txmm_pre_abort, whose eof word
+//   is never taken): never more pulses than frames ended, never more
 //   than frames granted, and never more than MAX_PENDING frames ended without their pulse.
 //   The interface page says "txmm took the eof word"; the TX MAC merge page gives the pulse
 //   the cycle after the eof word moves from the two-entry lane buffer to the output register,
@@ -13,6 +14,11 @@
 //   checked: only the count (one eof in the lane and one pulse in its register); a return
 //   (txmm_X_ret: the merge discarded the context's lane, whose frames go back to their queues
 //   without a done pulse) leaves no frame of the context ended and pending;
+// - txmm_pre_abort comes with txmm_pre_done in its cycle (TX MAC merge page, "Link failure": the
+//   abort pulses "in the cycle after the word is loaded"; "Underrun, done pulses and drop": the
+//   done pulse is registered, the cycle after the frame "is ended ... by a link failure (its
+//   aborting word loaded)"). Not the converse: with the frame's eof word already in the lane
+//   the done pulse comes without an abort;
 // - no cut (an eop of a preemptable mPacket that is not final, not verify/respond) while
 //   txmm_preempt_active is low;
 // - while txmm_hold_active is high no preemptable mPacket is in progress or starts on the
@@ -25,11 +31,11 @@
 //   with txfr_ready high in the run. A saturating count, max(0, count + taken - txfr_ready),
 //   is the largest excess over the runs that end in this cycle; it includes the cycle's own
 //   transfer and txfr_ready and is checked in every cycle. "The count starts again after a
-//   txmm_X_drop or txmm_X_ret": the cycle of the pulse still belongs to the old count (its
-//   transfer and txfr_ready are counted and checked there), and the new count starts at zero
-//   in the cycle after it, so a run that holds the pulse's cycle ends there. Checked on every
-//   word taken, also on the rest of a frame that the merge discards after a link failure;
-//   txfr_ready is counted for both contexts, whichever mPacket takes the cycle;
+//   txmm_X_drop, txmm_X_ret or txmm_pre_abort": the cycle of the pulse still belongs to the
+//   old count (its transfer and txfr_ready are counted and checked there), and the new count
+//   starts at zero in the cycle after it, so a run that holds the pulse's cycle ends there.
+//   Checked on every word taken; txfr_ready is counted for both contexts, whichever mPacket
+//   takes the cycle;
 // - the levels and pulses are known out of reset.
 module vg_if_mmctl_sva #(
   parameter int MAX_PENDING = 2,
@@ -60,6 +66,7 @@ module vg_if_mmctl_sva #(
   input logic       pre_ready,
   input logic       pre_eof,
   input logic       pre_drop,
+  input logic       pre_abort,
   // mPacket stream txmm to txfr
   input logic       mp_valid,
   input logic       mp_ready,
@@ -76,7 +83,7 @@ module vg_if_mmctl_sva #(
   wire mp_xfer = mp_valid && mp_ready;
   wire smd_vr = (mp_smd == VG_SMD_V) || (mp_smd == VG_SMD_R);
   wire exp_end = (exp_valid && exp_ready && exp_eof) || exp_drop;
-  wire pre_end = (pre_valid && pre_ready && pre_eof) || pre_drop;
+  wire pre_end = (pre_valid && pre_ready && pre_eof) || pre_drop || pre_abort;
 
   // Frames granted, ended and done per context (differences only; 16 bits wrap together).
   logic [15:0] exp_grants_q, exp_ends_q, exp_dones_q;
@@ -126,7 +133,8 @@ module vg_if_mmctl_sva #(
   end
 
   // Pace counts per context: the largest excess of words taken over txfr_ready cycles, over
-  // the runs that end in the cycle before and start after the context's last drop or return;
+  // the runs that end in the cycle before and start after the context's last drop or return
+  // (or, for pre, link-failure abort);
   // the _now values include this cycle: max(0, count + taken - txfr_ready).
   logic [ 7:0] exp_pace_q;
   logic [ 7:0] pre_pace_q;
@@ -148,7 +156,7 @@ module vg_if_mmctl_sva #(
   wire  [15:0] pre_run_words = pre_run_words_q + 16'(pre_valid && pre_ready);
   wire  [15:0] pre_run_ready = pre_run_ready_q + 16'(mp_ready);
 
-  // Next counts: zero after a drop or return of the context, else the count of this cycle,
+  // Next counts: zero after a drop, return or abort of the context, else the count of this cycle,
   // held at 255 so that an excess does not wrap.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -157,7 +165,7 @@ module vg_if_mmctl_sva #(
     end else begin
       if (exp_drop || exp_ret) exp_pace_q <= '0;
       else exp_pace_q <= exp_pace_now[8] ? 8'hff : exp_pace_now[7:0];
-      if (pre_drop || pre_ret) pre_pace_q <= '0;
+      if (pre_drop || pre_ret || pre_abort) pre_pace_q <= '0;
       else pre_pace_q <= pre_pace_now[8] ? 8'hff : pre_pace_now[7:0];
     end
   end
@@ -171,7 +179,7 @@ module vg_if_mmctl_sva #(
       exp_run_words_q <= exp_run_words;
       exp_run_ready_q <= exp_run_ready;
     end
-    if (!rst_n || pre_drop || pre_ret || (pre_pace_now == 9'd0)) begin
+    if (!rst_n || pre_drop || pre_ret || pre_abort || (pre_pace_now == 9'd0)) begin
       pre_run_words_q <= '0;
       pre_run_ready_q <= '0;
       pre_run_t0_q    <= $time;
@@ -202,6 +210,10 @@ module vg_if_mmctl_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) pre_done |->
     16'(pre_ends_now - pre_dones_now) < 16'h8000)
   else $error("vg_if_mmctl_sva (txmm): txmm_pre_done without a preemptable frame ended");
+
+  a_pre_abort_done :
+  assert property (@(posedge clk) disable iff (!rst_n) pre_abort |-> pre_done)
+  else $error("vg_if_mmctl_sva (txmm): txmm_pre_abort without txmm_pre_done in its cycle");
 
   a_exp_done_granted :
   assert property (@(posedge clk) disable iff (!rst_n) exp_done |->
@@ -282,7 +294,7 @@ module vg_if_mmctl_sva #(
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {hold_req, preempt_active, hold_active, verify_rx, respond_rx, exp_done, pre_done}
+      {hold_req, preempt_active, hold_active, verify_rx, respond_rx, exp_done, pre_done, pre_abort}
   ))
   else $error("vg_if_mmctl_sva: unknown merge control level or pulse");
 

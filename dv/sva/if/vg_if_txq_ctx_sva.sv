@@ -2,18 +2,22 @@
 // ("Unit-to-unit interfaces", "Read-context word streams, txq to txmm" and "txq and tsel";
 // TX queue manager microarchitecture, "Read contexts"). Bound twice into vg_txq (exp, pre).
 // - valid/ready: a word presented while not taken stays presented and unchanged, except in
-//   the cycle of txmm_X_drop (the context then discards the frame's remaining words) and in the
-//   cycle of txmm_X_ret (the context stops presenting and returns its frames not started);
-// - frame structure by transfers: no sof inside a frame, no word outside a frame (a drop ends
-//   the frame), nbytes 8 except on eof and 1..8 on eof;
+//   the cycle of txmm_X_drop or txmm_pre_abort (the context then discards the frame's remaining
+//   words) and in the cycle of txmm_X_ret (the context stops presenting and returns its frames
+//   not started);
+// - frame structure by transfers: no sof inside a frame, no word outside a frame (a drop or an
+//   abort ends the frame), nbytes 8 except on eof and 1..8 on eof;
 // - class, tscmd and tsid constant through a frame, class below NUM_CLASSES; len changes only
 //   from all ones to the final length, and the octets of a frame add up to its known len;
 // - frames appear in grant order with the granted class; a return (txmm_X_ret) voids the
 //   grants whose frames have not appeared and those of its cycle and the next (decided before
 //   txq_X_busy rose), and ends the frame on the stream (its frames go back to their queues);
 // - a frame whose first word carries a known length runs without a gap to its eof, or to a
-//   return;
-// - txmm_X_drop one cycle, only inside a frame; reset value: valid low.
+//   return or an abort;
+// - txmm_X_drop one cycle, only inside a frame;
+// - txmm_pre_abort (abort; the exp instance ties it low) one cycle, only inside a frame (its
+//   eof word not taken), no transfer in its cycle (txmm_pre_ready low), never with a drop;
+// - reset value: valid low.
 module vg_if_txq_ctx_sva #(
   parameter int    NUM_CLASSES = 8,
   parameter string CTX         = "exp"
@@ -37,7 +41,9 @@ module vg_if_txq_ctx_sva #(
   input logic [ 7:0] tsid,
   input logic [13:0] len,
   input logic        drop,
-  input logic        ret
+  input logic        ret,
+  // link-failure end of the frame in progress (txmm_pre_abort; tied low for exp)
+  input logic        abort
 );
 
   localparam logic [13:0] LEN_UNKNOWN = '1;
@@ -46,7 +52,7 @@ module vg_if_txq_ctx_sva #(
   wire         xfer = valid && ready;
 
   // Frame state from the transfers: in_frame_q from the transfer of a sof word (not also eof)
-  // until the transfer of the eof word or a drop.
+  // until the transfer of the eof word, a drop, an abort or a return.
   logic        in_frame_q;
   logic [ 2:0] f_class_q;
   logic [ 1:0] f_tscmd_q;
@@ -87,7 +93,7 @@ module vg_if_txq_ctx_sva #(
           f_known_q <= (len != LEN_UNKNOWN);
         end
       end
-      if (drop || ret) begin
+      if (drop || abort || ret) begin
         in_frame_q <= 1'b0;
       end else if (xfer) begin
         in_frame_q <= !eof;
@@ -117,7 +123,8 @@ module vg_if_txq_ctx_sva #(
   /* verilator lint_on PROCASSINIT */
 
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready && !drop |=> ret ||
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready && !drop &&
+    !abort |=> ret ||
     valid && $stable(
       {data, nbytes, sof, eof, err, cls, tscmd, tsid, len}
   ))
@@ -199,7 +206,8 @@ module vg_if_txq_ctx_sva #(
     $error("vg_if_txq_ctx_sva (txq_%s -> txmm): %0d grants without a frame start", CTX, gq_cnt_q);
 
   a_no_gap_known_len :
-  assert property (@(posedge clk) disable iff (!rst_n) in_frame_q && f_known_q |-> valid || ret)
+  assert property (@(posedge clk) disable iff (!rst_n) in_frame_q && f_known_q |-> valid || ret ||
+    abort)
   else $error("vg_if_txq_ctx_sva (txq_%s -> txmm): gap inside a frame of known length", CTX);
 
   a_drop_one_cycle :
@@ -210,13 +218,35 @@ module vg_if_txq_ctx_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> in_frame_q)
   else $error("vg_if_txq_ctx_sva (txq_%s -> txmm): txmm_%s_drop outside a frame", CTX, CTX);
 
+  a_abort_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> !abort)
+  else $error("vg_if_txq_ctx_sva (txq_%s -> txmm): txmm_pre_abort longer than one cycle", CTX);
+
+  a_abort_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> in_frame_q)
+  else $error("vg_if_txq_ctx_sva (txq_%s -> txmm): txmm_pre_abort outside a frame", CTX);
+
+  a_abort_no_xfer :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !ready)
+  else
+    $error(
+        "vg_if_txq_ctx_sva (txq_%s -> txmm): txmm_%s_ready high with txmm_pre_abort (valid %0b)",
+        CTX,
+        CTX,
+        valid
+    );
+
+  a_abort_not_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) !(abort && drop))
+  else $error("vg_if_txq_ctx_sva (txq_%s -> txmm): txmm_pre_abort with txmm_%s_drop", CTX, CTX);
+
   a_reset_values :
   assert property (@(posedge clk) clk_edge_seen && !rst_n && $past(!rst_n) |-> !valid)
   else $error("vg_if_txq_ctx_sva (txq_%s -> txmm): valid high during reset", CTX);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {valid, ready, drop, grant}
+      {valid, ready, drop, abort, grant}
   ) && (!valid || !$isunknown(
       {sof, eof, nbytes, cls}
   )))
