@@ -3238,6 +3238,12 @@ mPacket in progress (``vg_txmm``: its last word not yet handed to the framer).
      - the list switch at ConfigChangeTime (the selector's switched event) while a
        preemptable mPacket is on the line
      - not hit (as above): a hole, no test yet
+   * - ``c_link_abort_exp_busy``
+     - a suspended preemptable frame ended after a link failure (``txmm_pre_abort``) while
+       the express read context presents a word (TX MAC merge page, "Link failure"; a case of
+       the merge and queue pages, not of the requirements' list)
+     - ``sensor_preempt_link_disc_10g``, ``preempt_link_disc_10g`` /
+       ``_25g`` (expected; see "Coverage results" for the runs that hit it)
    * - ``c_os_in_deletion``, ``c_os_deleted``
      - sequence ordered-set columns reach the deletion stage of the rate adapter while its
        FIFO is at the high mark (RX PMA clock faster, +100 ppm); one of them deleted

@@ -8,11 +8,9 @@
 //   minimum fragment (64 octets), for each ADD_FRAG_SIZE 0..3;
 // - the gate of the class of that mPacket closing, and the list switch at ConfigChangeTime,
 //   while a preemptable mPacket is on the line;
-// - the merge discarding the rest of a suspended preemptable frame ended by a link failure
-//   while an express mPacket is on the line: from the link-abort event of the merge's
-//   statistics record until txmm_pre_done, a word of that frame (its eof not yet taken) taken
-//   from the preemptable read context in a cycle whose output word is express (top-level
-//   wires only);
+// - a suspended preemptable frame ended after a link failure (txmm_pre_abort, the context
+//   discards its rest) while the express read context presents a word (TX MAC merge page,
+//   "Link failure"; not a corner case of the requirements' list);
 // - sequence ordered sets reaching the deletion stage of the rate adapter while its FIFO is at
 //   the high mark (RX PMA clock faster), one of them deleted, and an idle word inserted next to
 //   an ordered set (RX PMA clock slower);
@@ -36,18 +34,9 @@ module vg_cov_corner #(
   input logic [  13:0] mm_rem,
   input logic [   1:0] mm_afs,
   input logic [   2:0] mm_pre_class,
-  // merge (top-level wires): statistics record, preemptable read context, mPacket output
-  input logic          mm_st_valid,
-  input logic [  15:0] mm_st_flags,
-  input logic          pre_valid,
-  input logic          pre_ready,
-  input logic          pre_sof,
-  input logic          pre_eof,
-  input logic          pre_drop,
-  input logic          pre_ret,
-  input logic          pre_done,
-  input logic          mp_valid,
-  input logic          mp_pmac,
+  // merge and TX queue (top-level wires): link-failure end, express context word presented
+  input logic          mm_pre_abort,
+  input logic          exp_valid,
   // selector: gate states and the list-switch event
   input logic [NC-1:0] gates_now,
   input logic          gcl_switched,
@@ -77,7 +66,6 @@ module vg_cov_corner #(
   input logic          q_wake_wr
 );
   timeunit 1ps; timeprecision 1fs;
-  `include "vg_sideband.vh"
   // The specification's minimum fragment; the sequencer's DRAIN code (register map).
   localparam logic [13:0] MIN_FRAG_OCT = 14'd64;
   localparam logic [1:0] Q_RUN = 2'd0;
@@ -89,13 +77,6 @@ module vg_cov_corner #(
   logic [NC-1:0] pause_prev_q;
   logic [   1:0] q_state_prev_q;
   logic          rx_in_frame_q;
-  // Preemptable context frame open (sof taken, eof not yet); link-failure discard in progress.
-  logic          pre_in_frame_q;
-  logic          link_disc_q;
-  logic          pre_xfer;
-  logic          link_abort;
-  assign pre_xfer   = pre_valid && pre_ready;
-  assign link_abort = mm_st_valid && mm_st_flags[VG_STM_LINK_ABORT];
 
   always_ff @(posedge clk_core or negedge rst_core_n) begin
     if (!rst_core_n) begin
@@ -103,20 +84,12 @@ module vg_cov_corner #(
       pause_prev_q   <= '0;
       q_state_prev_q <= Q_RUN;
       rx_in_frame_q  <= 1'b0;
-      pre_in_frame_q <= 1'b0;
-      link_disc_q    <= 1'b0;
     end else begin
       gates_prev_q   <= gates_now;
       pause_prev_q   <= rxm_pause;
       q_state_prev_q <= q_state;
       if (rxm_valid && rxm_eof) rx_in_frame_q <= 1'b0;
       else if (rxm_valid && rxm_sof) rx_in_frame_q <= 1'b1;
-      if (pre_drop || pre_ret || (pre_xfer && pre_eof)) pre_in_frame_q <= 1'b0;
-      else if (pre_xfer && pre_sof) pre_in_frame_q <= 1'b1;
-      // The done pulse of the frame ends the discard (also in the event's cycle: the word sent
-      // was its eof, nothing is left to discard).
-      if (pre_done) link_disc_q <= 1'b0;
-      else if (link_abort) link_disc_q <= 1'b1;
     end
   end
 
@@ -144,11 +117,9 @@ module vg_cov_corner #(
   c_gcl_switch_in_frag :
   cover property (@(posedge clk_core) disable iff (!rst_core_n) mm_in_pre && gcl_switched);
 
-  // Rest of a preemptable frame ended by a link failure taken for the discard while an express
-  // mPacket's word is on the merge output.
-  c_link_disc_exp_on_line :
-  cover property (@(posedge clk_core) disable iff (!rst_core_n)
-      link_disc_q && pre_in_frame_q && pre_xfer && mp_valid && !mp_pmac);
+  // A link-failure end while express frames stream from their context.
+  c_link_abort_exp_busy :
+  cover property (@(posedge clk_core) disable iff (!rst_core_n) mm_pre_abort && exp_valid);
 
   // Ordered sets at the deletion stage while deletion is on; one deleted; insertion next to one.
   c_os_in_deletion :

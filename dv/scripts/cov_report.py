@@ -75,8 +75,8 @@ CORNER = [
     ("c_gate_close_in_frag", "gate of the class on the line closing during a preemptable "
      "mPacket"),
     ("c_gcl_switch_in_frag", "list switch at ConfigChangeTime during a preemptable mPacket"),
-    ("c_link_disc_exp_on_line", "rest of a preemptable frame discarded after a link failure "
-     "while an express mPacket is on the line"),
+    ("c_link_abort_exp_busy", "suspended preemptable frame ended after a link failure while "
+     "the express context presents a word"),
     ("c_os_in_deletion", "ordered sets arriving while idle deletion is on (PMA clock faster)"),
     ("c_os_deleted", "a repeated sequence ordered set deleted"),
     ("c_os_at_insertion", "idle word inserted next to an ordered set (PMA clock slower)"),
