@@ -991,6 +991,59 @@ Checkers common to these tests:
        counts it from the end of that block, TX framer page, "Slot scheduler and line rate").
      - none
      - ``preempt_link_reverify_cycles_max`` (printed), ``preempt_link_aborted`` (frames)
+   * - link failures during preemption, random moments and kinds
+     - ``sensor_preempt_link_rand_10g`` (sensor port at 10G: class 0 preemptable, class 1
+       express), ``preempt_link_rand_25g`` (gateway at 25G: classes 0 to 3 preemptable, 4 to 7
+       express); seeds 1 and 2
+     - Loopback, ``MERGE_EN`` with verification (SUCCEEDED first), ``ADD_FRAG_SIZE`` 0,
+       ``MAX_FRAME_LEN`` 2000 (sensor port, 16 of its 32 pages) or 9216. Rounds on a drained
+       line until 15 to 24 failures: a preemptable frame P of 64 (128 where a cut is needed) to
+       1518 octets, one in seven a jumbo frame up to ``MAX_FRAME_LEN``, 0 to 2 express frames
+       ahead of it, bursts of 1 to 24 express frames of 64 to 1518 octets right behind it or
+       after a host gap, 1 to 4 frames of both MACs behind them; TVALID gaps in one round in
+       five, back-to-back beats otherwise. The failure is aimed before any cut (the express
+       frames are queued once ``LINK_STATUS`` shows it), at the cut word, while P is suspended,
+       while a continuation is on the line, at the resume, or while the discard of P's rest
+       runs (a second failure after the aborting continuation); each aim twice in the first 12
+       rounds. Kinds, each at least twice: signal detect low (0.6 to 2 us), local-fault and
+       remote-fault ordered sets from the SerDes's link-partner encoder (2 to 4 us), lock loss
+       by bit errors (rate 0.3, 1 to 3 us), hi_ber by bit errors (rate 0.03, 4 us at 25G, 8 us
+       at 10G, ``PRX_BER_TIMER`` shortened). ``RA_CTRL.FAULT_REACT`` 0 or 1 per round. Checks:
+       every bound checker (``a_no_gap_known_len`` of ``vg_if_txq_ctx_sva`` on both read
+       contexts among them) and the watchdog; per failure the ``LINK_STATUS`` bit of its kind,
+       ``TXMM_STATUS`` INITIAL with ``PREEMPT_ACTIVE`` low, a verify mPacket after it,
+       SUCCEEDED again, no cut from 150 ns (25G) or 250 ns (10G) after ``LINK_STATUS`` showed
+       it to the next respond mPacket, a cut within 20 us (50 us) of the success. On the TX line
+       (the monitor's mPackets): the only mPacket with a line error is a continuation of at most
+       one word, during a failure and before the verify mPacket after it; no verify or respond
+       mPacket while a frame is suspended; a frame suspended on the line when ``LINK_STATUS``
+       showed the failure whose next mPacket comes later than the guard above is ended by it;
+       after each ended frame the next preemptable mPacket is an SMD-S whose frame reaches its
+       FCS without a line error and starts no earlier than the interface page's pace allows (at
+       most eight words ahead of the ``ptx_col_en`` cycles, one per line word slot; with R words
+       discarded: R - 15 slots after the aborting continuation with ``FAULT_REACT`` 0, R - 9
+       after the injection with ``FAULT_REACT`` 1, where the aborting word may wait for the
+       fault to clear; the slack for the load-to-line latency makes this bound looser than the
+       page's by up to six slots, and the five-word bound without a discard is not checked); no
+       frame ended in a round aimed before any cut, at most one in the others (two with a
+       second failure). Line scoreboard (``vg_pre_link_sb``), mPacket checker, host RX
+       scoreboard (intact, in order; frames missing only as frames on the TX line from 1 us
+       before an injection to 2 us after the link was seen up); ``MM_LINK_ABORT`` and
+       ``MM_FRAG_TX`` (the aborting continuations included) against the line, ``MM_VERIFY_TX``,
+       ``MM_RESPOND_TX``, ``MM_VERIFY_OK`` (from the successes seen to those plus the second
+       failures: a verification may succeed between the two), ``MM_VERIFY_FAIL`` 0,
+       ``TX_CT_UNDERRUNS`` 0; at least two frames ended and one seen suspended at the failure.
+       Run on the RTL of 75b0dca (the merge's discard after a link failure paced by
+       ``ptx_col_en``): both tests pass on seeds 1 and 2 (6 or 7 frames ended per run, 2 to 4 of
+       them seen suspended at the failure). Shown to fire on the RTL of bbb8968 (the discard one
+       word per cycle; the test's pace bound then followed that tree's interface page, three
+       words ahead of the ``txfr_ready`` cycles): ``sensor_preempt_link_rand_10g`` seed 1
+       stopped by ``a_no_gap_known_len`` on the preemptable read context, seed 2 failed the pace
+       check twice; ``preempt_link_rand_25g`` seed 2 failed the pace check, seed 1 passed.
+     - none
+     - ``preempt_link_rand_failures``, ``preempt_link_rand_aborted``,
+       ``preempt_link_rand_suspended_at_seen``, ``preempt_link_rand_successors`` (frames, no
+       target), ``preempt_link_rand_reverify_cycles_max`` (printed)
    * - line rate with preemption
      - ``preempt_linerate_25g`` (seed 1)
      - Gateway at 25G, loopback, classes 0 to 3 preemptable, 4 to 7 express, ``MERGE_EN`` with

@@ -7,4 +7,4 @@ preempt_link_rand_25g_FILES    = $(PRE_TB_FILES)
 preempt_link_rand_25g_ARGS     = $(PRE_TB_ARGS) -GCFG=0
 preempt_link_rand_25g_PLUSARGS = +TEST=preempt_link_rand_25g
 preempt_link_rand_25g_SEEDS    = 1 2
-preempt_link_rand_25g_COST     = 60
+preempt_link_rand_25g_COST     = 29

@@ -48,9 +48,10 @@
 //   the latency guard above later must be that aborting continuation (it was suspended at the
 //   failure); after an aborting continuation the next preemptable mPacket is an SMD-S and that
 //   frame reaches its FCS with no line error, and it starts no earlier than the discard of the
-//   rest at the line's pace allows (interface page: at most three words taken ahead of the
-//   cycles with txfr_ready high, one per line word slot: the rest of R words takes at least
-//   R - 4 word slots from the aborting continuation's start);
+//   rest at the line's pace allows (interface page: at most eight words taken ahead of the
+//   cycles with ptx_col_en high, one per line word slot: with R words discarded, R - 15 slots
+//   after the aborting continuation's start with FAULT_REACT 0, R - 9 slots after the injection
+//   with FAULT_REACT 1, where the aborting word may wait for the fault to clear);
 // - aborts per round: none when aimed before any cut, at most one otherwise (at most two when a
 //   second failure falls behind a discard);
 // - the line scoreboard (vg_pre_link_sb: every other frame intact, per-class order, zlib FCS; a
@@ -129,6 +130,7 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
   realtime succ_min_t;  // earliest start of that frame
   int      n_succ_ok = 0;
   bit      fail_active = 1'b0;
+  realtime inj_t = 0;  // the round's first injection
   // The failure as LINK_STATUS showed it.
   bit      seen_open = 1'b0;
   int      seen_serial = 0;
@@ -239,9 +241,19 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
           rest = 0;
         end else rest = (l + 7) / 8 - open_q.size() / 8 - 1;
         last_abort_rest = rest;
-        t_min = m.t_start + ((rest > 4) ? (rest - 4) : 0) * word_ns * 1ns;
-        $display("INFO  %s: preemptable frame %0d (%0d octets) ended at %0t after %0d octets and an aborting word of %0d octets; %0d words discarded, the next preemptable frame starts at %0t at the earliest",
-                 name, open_serial, l, m.t_start, open_q.size(), m.data.size(), rest, t_min);
+        // The interface page's pace: the context's words taken over a run are at most eight
+        // more than its ptx_col_en cycles (one per line word slot). From the first discarded pop
+        // to the next frame's first word the merge takes R - 1 words (two of the R were in the
+        // lane already), so that run holds at least R - 9 word slots. The first pop comes no
+        // earlier than the aborting word's load: with FAULT_REACT 0 at most four slots (IPG and
+        // preamble) before the framer takes it, which is the continuation's start on the line
+        // (two more slots for the PCS FIFO's level); with FAULT_REACT 1 the word may wait for
+        // the fault to clear, so only the injection bounds it.
+        if (fault_react) t_min = inj_t + ((rest > 9) ? (rest - 9) : 0) * word_ns * 1ns;
+        else t_min = m.t_start + ((rest > 15) ? (rest - 15) : 0) * word_ns * 1ns;
+        $display("INFO  %s: preemptable frame %0d (%0d octets) ended at %0t after %0d octets and an aborting word of %0d octets (FAULT_REACT %0b); %0d words discarded, the next preemptable frame starts at %0t at the earliest",
+                 name, open_serial, l, m.t_start, open_q.size(), m.data.size(), fault_react, rest,
+                 t_min);
         if (succ_state != 0)
           fail($sformatf("frame ended at %0t while the frame after the previous discard was pending",
                          m.t_start));
@@ -368,6 +380,7 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
     kind_hist[k]++;
     n_failures++;
     fail_active = 1'b1;
+    inj_t = t0;
     sb.abort_ok = 1'b1;
     fail_win_a.push_back(t0 - 1us);
     $display("INFO  %s: %s for %0d ns (FAULT_REACT %0b)", tag, FK_NAME[k], h, fault_react);
