@@ -1035,11 +1035,12 @@ Checkers common to these tests:
        ``TX_CT_UNDERRUNS`` 0; at least two frames ended and one seen suspended at the failure.
        Run on the RTL of 75b0dca (the merge's discard after a link failure paced by
        ``ptx_col_en``): both tests pass on seeds 1 and 2 (6 or 7 frames ended per run, 2 to 4 of
-       them seen suspended at the failure). Shown to fire on the RTL of bbb8968 (the discard one
-       word per cycle; the test's pace bound then followed that tree's interface page, three
-       words ahead of the ``txfr_ready`` cycles): ``sensor_preempt_link_rand_10g`` seed 1
-       stopped by ``a_no_gap_known_len`` on the preemptable read context, seed 2 failed the pace
-       check twice; ``preempt_link_rand_25g`` seed 2 failed the pace check, seed 1 passed.
+       them seen suspended at the failure). Shown to fire on the RTL of bbb8968 (the merge
+       discarding the rest at one word per cycle): ``sensor_preempt_link_rand_10g`` seed 1
+       stopped by ``a_no_gap_known_len`` on the preemptable read context at 162.9 us, seed 2
+       failed the pace check (the next preemptable frame 113 ns before the earliest start, 54
+       words discarded, ``FAULT_REACT`` 0); ``preempt_link_rand_25g`` passes there on seeds 1
+       and 2 (no gap on the gateway, and its discard at one word per cycle keeps the 25G pace).
      - none
      - ``preempt_link_rand_failures``, ``preempt_link_rand_aborted``,
        ``preempt_link_rand_suspended_at_seen``, ``preempt_link_rand_successors`` (frames, no
