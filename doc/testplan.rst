@@ -1003,12 +1003,13 @@ Checkers common to these tests:
        after a host gap, 1 to 4 frames of both MACs behind them; TVALID gaps in one round in
        five, back-to-back beats otherwise. The failure is aimed before any cut (the express
        frames are queued once ``LINK_STATUS`` shows it), at the cut word, while P is suspended,
-       while a continuation is on the line, at the resume, or while the discard of P's rest
-       runs (a second failure after the aborting continuation); each aim twice in the first 12
-       rounds. Kinds, each at least twice: signal detect low (0.6 to 2 us), local-fault and
-       remote-fault ordered sets from the SerDes's link-partner encoder (2 to 4 us), lock loss
-       by bit errors (rate 0.3, 1 to 3 us), hi_ber by bit errors (rate 0.03, 4 us at 25G, 8 us
-       at 10G, ``PRX_BER_TIMER`` shortened). ``RA_CTRL.FAULT_REACT`` 0 or 1 per round. Checks:
+       while a continuation is on the line, at the resume, or right after P was ended (a
+       second failure from 0 to 80 % of the line time of P's unsent rest after the aborting
+       continuation); each aim twice in the first 12 rounds. Kinds, each at least twice:
+       signal detect low (0.6 to 2 us), local-fault and remote-fault ordered sets from the
+       SerDes's link-partner encoder (2 to 4 us), lock loss by bit errors (rate 0.3, 1 to 3
+       us), hi_ber by bit errors (rate 0.03, 4 us at 25G, 8 us at 10G, ``PRX_BER_TIMER``
+       shortened). ``RA_CTRL.FAULT_REACT`` 0 or 1 per round. Checks:
        every bound checker (``a_no_gap_known_len`` of ``vg_if_txq_ctx_sva`` on both read
        contexts among them) and the watchdog; per failure the ``LINK_STATUS`` bit of its kind,
        ``TXMM_STATUS`` INITIAL with ``PREEMPT_ACTIVE`` low, a verify mPacket after it,
@@ -1018,29 +1019,30 @@ Checkers common to these tests:
        one word, during a failure and before the verify mPacket after it; no verify or respond
        mPacket while a frame is suspended; a frame suspended on the line when ``LINK_STATUS``
        showed the failure whose next mPacket comes later than the guard above is ended by it;
-       after each ended frame the next preemptable mPacket is an SMD-S whose frame reaches its
-       FCS without a line error and starts no earlier than the interface page's pace allows (at
-       most eight words ahead of the ``ptx_col_en`` cycles, one per line word slot; with R words
-       discarded: R - 15 slots after the aborting continuation with ``FAULT_REACT`` 0, R - 9
-       after the injection with ``FAULT_REACT`` 1, where the aborting word may wait for the
-       fault to clear; the slack for the load-to-line latency makes this bound looser than the
-       page's by up to six slots, and the five-word bound without a discard is not checked); no
-       frame ended in a round aimed before any cut, at most one in the others (two with a
-       second failure). Line scoreboard (``vg_pre_link_sb``), mPacket checker, host RX
-       scoreboard (intact, in order; frames missing only as frames on the TX line from 1 us
-       before an injection to 2 us after the link was seen up); ``MM_LINK_ABORT`` and
+       after each ended frame the next preemptable mPacket is an SMD-S (a new frame) whose
+       frame reaches its FCS without a line error; when it starts is not checked (the merge reads
+       no more of the ended frame, so the pages bound it by nothing the line shows); no frame
+       ended in a round aimed before any cut, at most one in the others (two with a second
+       failure). TX buffer after the bring-up, after every round once the line has drained and
+       at the end (TX queue manager page, "Frames the merge ended early"): ``TXQ_FREE`` equal to
+       the pages of ``TXQ_PAGE_INFO``, every ``TXQ_FILL`` 0, every class's ``TXQ_TX_SPACE`` bit
+       set, ``IRQ_CAUSE`` ``TX_CT_UNDERRUN`` and ``TX_DROP`` clear, ``TX_CT_UNDERRUNS`` 0. Line
+       scoreboard (``vg_pre_link_sb``), mPacket checker, host RX scoreboard (intact, in order;
+       frames missing only as frames on the TX line from 1 us before an injection to 2 us after
+       the link was seen up); ``MM_LINK_ABORT`` and
        ``MM_FRAG_TX`` (the aborting continuations included) against the line, ``MM_VERIFY_TX``,
        ``MM_RESPOND_TX``, ``MM_VERIFY_OK`` (from the successes seen to those plus the second
        failures: a verification may succeed between the two), ``MM_VERIFY_FAIL`` 0,
-       ``TX_CT_UNDERRUNS`` 0; at least two frames ended and one seen suspended at the failure.
-       Run on the RTL of 75b0dca (the merge's discard after a link failure paced by
-       ``ptx_col_en``): both tests pass on seeds 1 and 2 (6 or 7 frames ended per run, 2 to 4 of
-       them seen suspended at the failure). Shown to fire on the RTL of bbb8968 (the merge
-       discarding the rest at one word per cycle): ``sensor_preempt_link_rand_10g`` seed 1
-       stopped by ``a_no_gap_known_len`` on the preemptable read context at 162.9 us, seed 2
-       failed the pace check (the next preemptable frame 113 ns before the earliest start, 54
-       words discarded, ``FAULT_REACT`` 0); ``preempt_link_rand_25g`` passes there on seeds 1
-       and 2 (no gap on the gateway, and its discard at one word per cycle keeps the 25G pace).
+       ``TX_CT_UNDERRUNS``, ``TX_ABORT_DROPS``, ``TX_OVERSIZE_DROPS`` and ``TX_LIMIT_DROPS`` 0;
+       at least two frames ended and one seen suspended at the failure. The test sees the line,
+       the registers and the counters only: the merge's pulses to the read context are the bound
+       checkers' (``vg_if_txq_ctx_sva``, ``vg_if_mmctl_sva``).
+       Run on the RTL of bbb8968 (the merge reading the rest of an ended frame at one word per
+       cycle, no ``txmm_pre_abort``), with the checkers of that tree:
+       ``make test-sensor_preempt_link_rand_10g`` 1 passed, 1 failed: seed 1 stopped by
+       ``a_no_gap_known_len`` on the preemptable read context at 54.8 us, seed 2 passes (3
+       frames ended; nothing on the line shows the merge reading the rest, so only the bound
+       checkers can tell that RTL from the final one). Not yet run on the RTL of the final pages.
      - none
      - ``preempt_link_rand_failures``, ``preempt_link_rand_aborted``,
        ``preempt_link_rand_suspended_at_seen``, ``preempt_link_rand_successors`` (frames, no

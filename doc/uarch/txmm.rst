@@ -677,7 +677,14 @@ fails in its silent-line part, whose premise (verification without a link) the r
 removed (README, known issues). A copy of the tree with display statements (not kept) showed
 returns in ``sensor_pwr_mix_10g`` (10 returns of the preemptable context) and in
 ``fc_rx_pfc_25g`` (1 to 4 per seed of the express context, one of them of two frames of one
-class). No test targets the link-failure end of a suspended frame.
+class). The link-failure end of a suspended frame is targeted by ``sensor_preempt_link_disc_10g``,
+``preempt_link_disc_10g`` and ``preempt_link_disc_25g`` (a suspended frame ended beside express
+frames with the host writing; ``txmm_pre_abort``, ``txmm_pre_done`` and ``txmm_pre_ready`` at
+the aborting word) and by ``sensor_preempt_link_rand_10g`` and ``preempt_link_rand_25g``
+(failures of random kinds at random moments around a cut, ``FAULT_REACT`` 0 and 1: the aborting
+word on the line, the next preemptable frame, the TX buffer's pages and the counters);
+``preempt_link_25g`` and ``preempt_link_10g`` check the end when a frame is suspended at a
+failure. Their checks and runs are in the test plan ("Frame preemption").
 
 Deviations from the interface page
 ----------------------------------

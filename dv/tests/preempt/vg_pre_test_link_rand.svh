@@ -3,7 +3,8 @@
 // link failures during preemption through the SerDes loopback (the block answers its own verify
 // mPackets), from the TX MAC merge page ("Link failure", "Selection at an mPacket boundary",
 // "Verify and respond"), the interface page ("Read-context word streams, txq to txmm"), the TX
-// framer page ("Fault reaction") and the rate adapter page (link-fault state machine, RA_CTRL).
+// queue manager page ("Frames the merge ended early"), the TX framer page ("Fault reaction"),
+// the rate adapter page (link-fault state machine, RA_CTRL) and the register map (txq window).
 // MERGE_EN with verification (TXMM_VERIFY_TIME 1, TXMM_MS_CYCLES 4000), ADD_FRAG_SIZE 0,
 // MAX_FRAME_LEN 2000 (sensor port: a frame of 16 of its 32 pages) or 9216 (gateway).
 // Rounds, each on a drained line, until 15 to 24 failures have been injected. A round draws:
@@ -11,12 +12,14 @@
 //   cut (the express frames are queued only once LINK_STATUS shows the failure), at the cut word
 //   (from the host TLAST of the first express frame), while P is suspended behind an express
 //   burst, while a continuation of P is on the line, at P's resume (from the line time of a burst
-//   of express frames of one length), while the discard of the rest of P runs (a first failure
-//   while P is suspended, then a second one from 0 to 80 % of the discard's line time after the
-//   aborting continuation appears on the line); each aim twice in the first 12 rounds, then
-//   suspended 3, discard 2 and each other aim 1 in 9; aimed at a suspended frame or its discard,
-//   a burst of 1 to 3 express frames in one round in three, else 8 to 24, and the injection
-//   from 0 to 30 % of the burst's line time after the cut is seen (the discard: 0 to 200 ns);
+//   of express frames of one length), right after P was ended (a first failure while P is
+//   suspended, then a second one from 0 to 80 % of the line time that the rest of P would have
+//   taken after the aborting continuation appears on the line: the read context discards that
+//   rest, and the next preemptable frame may start meanwhile); each aim twice in the first 12
+//   rounds, then suspended 3, after an end 2 and each other aim 1 in 9; aimed at a suspended
+//   frame or its end, a burst of 1 to 3 express frames in one round in three, else 8 to 24, and
+//   the injection from 0 to 30 % of the burst's line time after the cut is seen (after an end:
+//   0 to 200 ns);
 // - the kind of failure: pma_rx_signal_detect low (0.6 to 2 us), local-fault or remote-fault
 //   ordered sets from the SerDes's link-partner encoder (2 to 4 us; the switches of the stream
 //   also cost block lock), block lock lost by bit errors (rate 0.3, 1 to 3 us), hi_ber by bit
@@ -46,14 +49,17 @@
 //   suspended: checked at every verify and respond mPacket of the run); a frame open on the line
 //   (last fragment cut) when LINK_STATUS showed the failure whose next mPacket starts more than
 //   the latency guard above later must be that aborting continuation (it was suspended at the
-//   failure); after an aborting continuation the next preemptable mPacket is an SMD-S and that
-//   frame reaches its FCS with no line error, and it starts no earlier than the discard of the
-//   rest at the line's pace allows (interface page: at most eight words taken ahead of the
-//   cycles with ptx_col_en high, one per line word slot: with R words discarded, R - 15 slots
-//   after the aborting continuation's start with FAULT_REACT 0, R - 9 slots after the injection
-//   with FAULT_REACT 1, where the aborting word may wait for the fault to clear);
+//   failure); after an aborting continuation the next preemptable mPacket is an SMD-S (a new
+//   frame, never a continuation of the ended one) and that frame reaches its FCS with no line
+//   error (its octets and order are the line scoreboard's: below); when it may start is not
+//   checked (the merge reads no more of the ended frame, so the pages set no bound on it);
 // - aborts per round: none when aimed before any cut, at most one otherwise (at most two when a
-//   second failure falls behind a discard);
+//   second failure falls behind an end);
+// - TX buffer after every round, once the line has drained, and at the end (TX queue manager
+//   page, "Frames the merge ended early": the context returns every page of an ended frame and
+//   counts nothing; register map, txq window): TXQ_FREE equal to the pages of TXQ_PAGE_INFO,
+//   every TXQ_FILL 0, every class's TXQ_TX_SPACE bit set; IRQ_CAUSE TX_CT_UNDERRUN and TX_DROP
+//   clear and TX_CT_UNDERRUNS 0 after every round (a link-failure end is no underrun);
 // - the line scoreboard (vg_pre_link_sb: every other frame intact, per-class order, zlib FCS; a
 //   frame ended by a failure taken off while a failure is in progress), the mPacket checker's
 //   Clause 99 rules (preemption taken as active throughout, as in preempt_link_25g), the host RX
@@ -62,13 +68,13 @@
 // - MM_LINK_ABORT equal to the frames ended on the line (and to the line scoreboard's count),
 //   MM_FRAG_TX equal to the continuations on the line (the aborting ones included: each loads an
 //   SMD-C word), MM_VERIFY_TX and MM_RESPOND_TX equal to the mPackets on the line, MM_VERIFY_OK
-//   from the successes the test saw to that plus the second failures of the discard aim (a
-//   verification may succeed between the two), MM_VERIFY_FAIL 0, TX_CT_UNDERRUNS 0 (a discard is
-//   no underrun); at least two frames ended by a failure and at least one round in which the
-//   frame was seen suspended at the failure.
+//   from the successes the test saw to that plus the second failures of the after-end aim (a
+//   verification may succeed between the two), MM_VERIFY_FAIL 0, TX_CT_UNDERRUNS,
+//   TX_ABORT_DROPS, TX_OVERSIZE_DROPS and TX_LIMIT_DROPS 0; at least two frames ended by a
+//   failure and at least one round in which the frame was seen suspended at the failure.
 // METRIC preempt_link_rand_failures, preempt_link_rand_aborted,
-// preempt_link_rand_suspended_at_seen, preempt_link_rand_successors (frames checked after a
-// discard), preempt_link_rand_reverify_cycles_max.
+// preempt_link_rand_suspended_at_seen, preempt_link_rand_successors (frames checked after an
+// end), preempt_link_rand_reverify_cycles_max.
 class vg_pre_test_link_rand extends vg_pre_test_link;
   typedef enum int {
     AIM_BEFORE_CUT,
@@ -76,7 +82,7 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
     AIM_SUSPENDED,
     AIM_CONT,
     AIM_RESUME,
-    AIM_DISCARD
+    AIM_AFTER_END
   } aim_e;
   typedef enum int {
     FK_SIGDET,
@@ -87,7 +93,7 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
   } fkind_e;
   localparam string AIM_NAME[6] = '{"before any cut", "at the cut word", "while suspended",
                                     "while a continuation is on the line", "at the resume",
-                                    "while the discard runs"};
+                                    "right after an end"};
   localparam string FK_NAME[5] = '{"signal detect low", "local-fault ordered sets",
                                    "remote-fault ordered sets", "lock loss by bit errors",
                                    "hi_ber by bit errors"};
@@ -96,6 +102,8 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
   localparam byte unsigned SMD_E = 8'hd5;
   localparam byte unsigned SMD_V = 8'h07;
   localparam byte unsigned SMD_R = 8'h19;
+  localparam int IRQ_TX_CT_UNDERRUN = 5;  // IRQ_CAUSE bits (register map, interrupt causes)
+  localparam int IRQ_TX_DROP = 7;
 
   bit      sensor;
   real     oct_ns;    // line octets per ns
@@ -110,7 +118,7 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
   realtime lat_guard;
   int      n_fail_target;
   int      n_failures = 0;
-  int      n_second = 0;  // second failures of the discard aim
+  int      n_second = 0;  // second failures of the after-end aim
   int      n_rounds = 0;
   int      aim_hist[6];
   int      kind_hist[5];
@@ -125,9 +133,8 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
   int      open_serial = 0;  // number of the open frame (SMD-S count)
   int      n_abort_line = 0;
   realtime abort_t[$];
-  int      last_abort_rest = 0;  // words of the last ended frame discarded after its abort
+  int      last_abort_rest = 0;  // words of the last ended frame not sent (left to the context)
   int      succ_state = 0;  // 1 waiting for the next preemptable frame, 2 inside it
-  realtime succ_min_t;  // earliest start of that frame
   int      n_succ_ok = 0;
   bit      fail_active = 1'b0;
   realtime inj_t = 0;  // the round's first injection
@@ -136,6 +143,8 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
   int      seen_serial = 0;
   realtime seen_t = 0;
   int      n_susp_seen = 0;  // frames suspended at the failure, ended as required
+  int      n_pages = 0;  // TX buffer pages (TXQ_PAGE_INFO)
+  int      n_buf_checks = 0;
 
   function new(vg_env env, string name, bit s25g);
     super.new(env, name, s25g);
@@ -232,33 +241,22 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
         if (m.t_start > seen_t + lat_guard) n_susp_seen++;
       end
       begin
-        int      l = host_len_of(open_q);
-        int      rest;
-        realtime t_min;
+        int l = host_len_of(open_q);
+        int rest;
         if (l < 0) begin
           fail($sformatf("frame ended at %0t after %0d octets: no host frame begins with them",
                          m.t_start, open_q.size()));
           rest = 0;
         end else rest = (l + 7) / 8 - open_q.size() / 8 - 1;
         last_abort_rest = rest;
-        // The interface page's pace: the context's words taken over a run are at most eight
-        // more than its ptx_col_en cycles (one per line word slot). From the first discarded pop
-        // to the next frame's first word the merge takes R - 1 words (two of the R were in the
-        // lane already), so that run holds at least R - 9 word slots. The first pop comes no
-        // earlier than the aborting word's load: with FAULT_REACT 0 at most four slots (IPG and
-        // preamble) before the framer takes it, which is the continuation's start on the line
-        // (two more slots for the PCS FIFO's level); with FAULT_REACT 1 the word may wait for
-        // the fault to clear, so only the injection bounds it.
-        if (fault_react) t_min = inj_t + ((rest > 9) ? (rest - 9) : 0) * word_ns * 1ns;
-        else t_min = m.t_start + ((rest > 15) ? (rest - 15) : 0) * word_ns * 1ns;
-        $display("INFO  %s: preemptable frame %0d (%0d octets) ended at %0t after %0d octets and an aborting word of %0d octets (FAULT_REACT %0b); %0d words discarded, the next preemptable frame starts at %0t at the earliest",
-                 name, open_serial, l, m.t_start, open_q.size(), m.data.size(), fault_react, rest,
-                 t_min);
+        // The merge reads no more of the frame; the read context discards its rest (TX MAC merge
+        // page, "Link failure"). The next preemptable frame may start once this one has ended.
+        $display("INFO  %s: preemptable frame %0d (%0d octets) ended at %0t after %0d octets and an aborting word of %0d octets (FAULT_REACT %0b); %0d words left to the read context to discard",
+                 name, open_serial, l, m.t_start, open_q.size(), m.data.size(), fault_react, rest);
         if (succ_state != 0)
-          fail($sformatf("frame ended at %0t while the frame after the previous discard was pending",
+          fail($sformatf("frame ended at %0t while the frame after the previous end was pending",
                          m.t_start));
         succ_state = 1;
-        succ_min_t = t_min;
       end
       tap_open = 1'b0;
       open_q.delete();
@@ -268,11 +266,11 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
       open_serial++;
       kind = vg_mpkt_checker::crc_kind(0, m.data);
       if (succ_state == 1) begin
-        if (m.t_start < succ_min_t)
-          fail($sformatf("preemptable frame after a discard started at %0t, before %0t: the rest of the ended frame was taken faster than the line's pace",
-                         m.t_start, succ_min_t));
         succ_state = (kind == 2) ? 2 : 0;
         if (kind == 1) n_succ_ok++;
+        else if (kind == 0)
+          fail($sformatf("preemptable frame after an end, starting at %0t, ends with neither its FCS nor an mCRC",
+                         m.t_start));
       end
       tap_open = (kind == 2);
       open_q.delete();
@@ -281,7 +279,7 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
     end
     if (is_c) begin
       if (succ_state == 1)
-        fail($sformatf("continuation at %0t is the first preemptable mPacket after a discard",
+        fail($sformatf("continuation at %0t is the first preemptable mPacket after an end",
                        m.t_start));
       if (!tap_open) return;
       if (seen_open && seen_serial == open_serial) begin
@@ -295,9 +293,12 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
       else begin
         tap_open = 1'b0;
         open_q.delete();
-        if (succ_state == 2 && kind == 1) begin
+        if (succ_state == 2) begin
           succ_state = 0;
-          n_succ_ok++;
+          if (kind == 1) n_succ_ok++;
+          else
+            fail($sformatf("preemptable frame after an end: its continuation at %0t ends with neither its FCS nor an mCRC",
+                           m.t_start));
         end
       end
     end
@@ -338,8 +339,9 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
 
   bit inj2_busy = 1'b0;
 
-  // The second failure of the discard aim: from 0 to 80 % of the discard's line time after the
-  // aborting continuation is on the line (at once if none comes within 20 us).
+  // The second failure of the after-end aim: from 0 to 80 % of the line time of the ended
+  // frame's unsent rest after the aborting continuation is on the line (at once if none comes
+  // within 20 us).
   task second_failure(string tag, int ab0, fkind_e k);
     longint  c0 = env.g_core.vif.cycles;
     int      h;
@@ -507,6 +509,44 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
     env.g_core.wait_cycles(500);
   endtask
 
+  // TX buffer once the line has drained (TX queue manager page, "Frames the merge ended early":
+  // the read context returns every page of a frame ended after a link failure, counts no
+  // underrun and raises no interrupt; register map, txq window): TXQ_FREE all the pages of
+  // TXQ_PAGE_INFO, every TXQ_FILL 0, every class's TXQ_TX_SPACE bit set; IRQ_CAUSE
+  // TX_CT_UNDERRUN and TX_DROP clear, TX_CT_UNDERRUNS 0. The registers follow the page returns
+  // by a few cycles, so they are read until they agree, for at most 2 us.
+  task check_buffer(string tag);
+    bit [31:0] fr;
+    bit [31:0] sp;
+    bit [31:0] fl;
+    bit [31:0] irq;
+    longint    und;
+    int        busy_c;
+    bit        ok = 1'b0;
+    bit [7:0]  all_c = 8'((1 << env.num_classes) - 1);
+    for (int n = 0; n < 20 && !ok; n++) begin
+      if (n > 0) #(100ns);
+      env.reg_read(16'h4008, fr);  // TXQ_FREE
+      env.reg_read(16'h4070, sp);  // TXQ_TX_SPACE
+      busy_c = -1;
+      for (int c = env.num_classes - 1; c >= 0; c--) begin
+        env.reg_read(16'h4030 + 16'(4 * c), fl);  // TXQ_FILL[c]
+        if (fl[15:0] != 0) busy_c = c;
+      end
+      ok = (int'(fr[15:0]) == n_pages && busy_c < 0 && (sp[7:0] & all_c) == all_c);
+    end
+    if (!ok)
+      fail($sformatf("%s: TX buffer not idle after the line drained: TXQ_FREE %0d of %0d pages, TXQ_TX_SPACE 0x%02x, first class with TXQ_FILL above 0: %0d",
+                     tag, fr[15:0], n_pages, sp[7:0], busy_c));
+    env.reg_read(IRQ_CAUSE, irq);
+    if (irq[IRQ_TX_CT_UNDERRUN])
+      fail($sformatf("%s: IRQ_CAUSE 0x%08x: TX_CT_UNDERRUN set", tag, irq));
+    if (irq[IRQ_TX_DROP]) fail($sformatf("%s: IRQ_CAUSE 0x%08x: TX_DROP set", tag, irq));
+    stat_read(STAT_TX_CT_UNDERRUNS, und);
+    if (und != 0) fail($sformatf("%s: TX_CT_UNDERRUNS = %0d, expected 0", tag, und));
+    n_buf_checks++;
+  endtask
+
   // Number of starts on the TX line so far (probe entries with their SMD known).
   function int n_starts();
     return probe.sof_smd.size();
@@ -576,10 +616,10 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
     p = mk_frame(pre_cls(), pre_len((aim == AIM_BEFORE_CUT) ? 64 : 128));
     n_e = (aim == AIM_RESUME) ? $urandom_range(12, 2) : $urandom_range(24, 1);
     if (aim == AIM_CONT) n_e = $urandom_range(3, 1);
-    // Aimed at a suspended frame (and at its discard): a short burst in one round in three
-    // (the line is free soon after the discard), else 8 to 24 express frames (the host still
-    // writes them, and the express context streams, while the discard runs).
-    if (aim == AIM_SUSPENDED || aim == AIM_DISCARD)
+    // Aimed at a suspended frame (and right after its end): a short burst in one round in three
+    // (the line is free soon after the end), else 8 to 24 express frames (the host still
+    // writes them, and the express context streams, while the read context discards the rest).
+    if (aim == AIM_SUSPENDED || aim == AIM_AFTER_END)
       n_e = ($urandom_range(2) == 0) ? $urandom_range(3, 1) : $urandom_range(24, 8);
     for (int i = 0; i < n_e; i++) begin
       int l = (aim == AIM_RESUME) ? e_len : (e_mode == 0) ? $urandom_range(256, 64) :
@@ -634,9 +674,9 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
           env.g_core.wait_cycles(1);
         delay_to(burst[0].t_end + (u % 61) * 2.56ns - detect_guess(k));
       end
-      AIM_SUSPENDED, AIM_DISCARD: begin
+      AIM_SUSPENDED, AIM_AFTER_END: begin
         wait_cut(cut0, max_cyc, ok);
-        if (aim == AIM_DISCARD) #((u % 201) * 1ns);
+        if (aim == AIM_AFTER_END) #((u % 201) * 1ns);
         else delay_to($realtime + real'(u) * 0.0003 * t_burst - detect_guess(k));
       end
       AIM_CONT: begin
@@ -655,16 +695,16 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
         end
       end
     endcase
-    failure(tag, (aim == AIM_DISCARD) ? FK_SIGDET : k, k, aim == AIM_DISCARD, t_seen, t_up);
+    failure(tag, (aim == AIM_AFTER_END) ? FK_SIGDET : k, k, aim == AIM_AFTER_END, t_seen, t_up);
     env.model.link_fail();
     reverify_rand(tag, t_seen, ab0);
     resume_check(tag);
-    // The frame after a discard, and the end of the failure's window.
+    // The frame after an end, and the end of the failure's window.
     begin
       longint c0 = env.g_core.vif.cycles;
       while (succ_state != 0 && env.g_core.vif.cycles - c0 < 400_000) env.g_core.wait_cycles(20);
       if (succ_state != 0)
-        fail($sformatf("%s: the preemptable frame after the discard did not reach its FCS on the line",
+        fail($sformatf("%s: the preemptable frame after the end did not reach its FCS on the line",
                        tag));
       succ_state = 0;
     end
@@ -673,12 +713,14 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
     seen_open = 1'b0;
     begin
       int na = n_abort_line - ab0;
-      int lim = (aim == AIM_BEFORE_CUT) ? 0 : (aim == AIM_DISCARD) ? 2 : 1;
+      int lim = (aim == AIM_BEFORE_CUT) ? 0 : (aim == AIM_AFTER_END) ? 2 : 1;
       if (na > 0) aborted_hist[aim]++;
       $display("INFO  %s: %0d frame(s) ended by the failure", tag, na);
       if (na > lim)
         fail($sformatf("%s: %0d frames ended by the failure, at most %0d possible", tag, na, lim));
     end
+    wait_line_idle(tag);
+    check_buffer(tag);
     n_rounds++;
   endtask
 
@@ -704,10 +746,17 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
     rtx0 = env.mpkt.n_respond;
     verify_loopback(map, 0);
     n_ok++;
+    begin
+      bit [31:0] v;
+      env.reg_read(16'h400c, v);  // TXQ_PAGE_INFO: [31:16] pages
+      n_pages = int'(v[31:16]);
+      if (n_pages == 0) fail("TXQ_PAGE_INFO reads 0 pages");
+    end
+    check_buffer("after the bring-up");
     env.mpkt.preempt_active = 1'b1;
     n_fail_target = $urandom_range(24, 15);
     // The first 12 rounds: each aim twice, each kind at least twice (the kind of a round of the
-    // discard aim is that of its second failure); then random rounds.
+    // after-end aim is that of its second failure); then random rounds.
     for (int a = 0; a < 6; a++) repeat (2) aims.push_back(aim_e'(a));
     aims.shuffle();
     for (int r = 0; r < 10; r++) kinds.push_back(fkind_e'(r % 5));
@@ -715,9 +764,9 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
     kinds.shuffle();
     $display("INFO  %s: %0d failures", name, n_fail_target);
     while (n_failures < n_fail_target) begin
-      // After the first 12: suspended 3, discard 2, each other aim 1 in 9.
+      // After the first 12: suspended 3, after an end 2, each other aim 1 in 9.
       int     w = $urandom_range(8);
-      aim_e   a = (w < 3) ? AIM_SUSPENDED : (w < 5) ? AIM_DISCARD : (w == 5) ? AIM_BEFORE_CUT :
+      aim_e   a = (w < 3) ? AIM_SUSPENDED : (w < 5) ? AIM_AFTER_END : (w == 5) ? AIM_BEFORE_CUT :
           (w == 6) ? AIM_CUT_WORD : (w == 7) ? AIM_CONT : AIM_RESUME;
       fkind_e k;
       if (aims.size() > 0) a = aims.pop_front();
@@ -725,6 +774,9 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
       round(a, k);
     end
     env.wait_drained(3_000_000, 2000, 40000);
+    check_buffer("at the end");
+    $display("INFO  %s: TX buffer idle with all %0d pages free at %0d checks (after the bring-up, every round and the end)",
+             name, n_pages, n_buf_checks);
     // Frames missing at the host RX against the frames on the TX line during the failures.
     begin
       int at_risk = 0;
@@ -755,7 +807,7 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
       $display("INFO  %s: failure kind %s: %0d", name, FK_NAME[k], kind_hist[k]);
     $display("INFO  %s: FAULT_REACT 0: %0d rounds, 1: %0d rounds", name, react_hist[0],
              react_hist[1]);
-    $display("INFO  %s: %0d rounds, %0d failures, %0d frames ended on the line (%0d by the line scoreboard), %0d seen suspended at the failure, %0d frames after a discard intact, %0d verifications succeeded",
+    $display("INFO  %s: %0d rounds, %0d failures, %0d frames ended on the line (%0d by the line scoreboard), %0d seen suspended at the failure, %0d frames after an end intact, %0d verifications succeeded",
              name, n_rounds, n_failures, n_abort_line, sb.n_aborted, n_susp_seen, n_succ_ok, n_ok);
     vg_report::metric("preempt_link_rand_failures", n_failures, "events");
     vg_report::metric("preempt_link_rand_aborted", n_abort_line, "frames");
@@ -781,6 +833,9 @@ class vg_pre_test_link_rand extends vg_pre_test_link;
     end
     stat_expect(STAT_MM_VERIFY_FAIL, 0, "MM_VERIFY_FAIL");
     stat_expect(STAT_TX_CT_UNDERRUNS, 0, "TX_CT_UNDERRUNS");
+    stat_expect(STAT_TX_ABORT_DROPS, 0, "TX_ABORT_DROPS");
+    stat_expect(STAT_TX_OVERSIZE_DROPS, 0, "TX_OVERSIZE_DROPS");
+    stat_expect(STAT_TX_LIMIT_DROPS, 0, "TX_LIMIT_DROPS");
     close_checks();
   endtask
 endclass
