@@ -1037,12 +1037,21 @@ Checkers common to these tests:
        at least two frames ended and one seen suspended at the failure. The test sees the line,
        the registers and the counters only: the merge's pulses to the read context are the bound
        checkers' (``vg_if_txq_ctx_sva``, ``vg_if_mmctl_sva``).
-       Run on the RTL of bbb8968 (the merge reading the rest of an ended frame at one word per
-       cycle, no ``txmm_pre_abort``), with the checkers of that tree:
-       ``make test-sensor_preempt_link_rand_10g`` 1 passed, 1 failed: seed 1 stopped by
-       ``a_no_gap_known_len`` on the preemptable read context at 54.8 us, seed 2 passes (3
-       frames ended; nothing on the line shows the merge reading the rest, so only the bound
-       checkers can tell that RTL from the final one). Not yet run on the RTL of the final pages.
+       Run on the RTL of 023f140 (the merge sends the aborting word, pulses ``txmm_pre_abort``
+       and reads no more of the frame) with the checkers that know ``txmm_pre_abort``:
+       ``make test-sensor_preempt_link_rand_10g`` 2 passed, 0 failed (5 and 3 frames ended, 2
+       and 3 seen suspended at the failure); ``make test-preempt_link_rand_25g`` 2 passed, 0
+       failed (7 and 9 frames ended, 4 and 5 seen suspended); the TX buffer idle with every page
+       free at each of its 16 to 20 checks. Shown to fire on the RTL of bbb8968 (the merge
+       reading the rest of an ended frame at one word per cycle, no ``txmm_pre_abort``): with
+       these checkers the bench does not compile there (the binds connect ``txmm_pre_abort``);
+       with their two ``txmm_pre_abort`` connections tied to 0 in the work tree (not kept),
+       ``make test-sensor_preempt_link_rand_10g`` 0 passed, 2 failed, both seeds stopped by
+       ``a_pre_pace`` of ``vg_if_mmctl_sva`` (four words ahead of ``txfr_ready``) at the first
+       end; with the checkers of bbb8968 it failed seed 1 (``a_no_gap_known_len`` on the
+       preemptable read context) and passed seed 2 (3 frames ended). Nothing on the line or in
+       the registers shows the merge reading the rest, so only the bound checkers tell that RTL
+       from the final one.
      - none
      - ``preempt_link_rand_failures``, ``preempt_link_rand_aborted``,
        ``preempt_link_rand_suspended_at_seen``, ``preempt_link_rand_successors`` (frames, no
