@@ -1037,8 +1037,9 @@ Checkers common to these tests:
        at least two frames ended and one seen suspended at the failure. The test sees the line,
        the registers and the counters only: the merge's pulses to the read context are the bound
        checkers' (``vg_if_txq_ctx_sva``, ``vg_if_mmctl_sva``).
-       Run on the RTL of 023f140 (the merge sends the aborting word, pulses ``txmm_pre_abort``
-       and reads no more of the frame) with the checkers that know ``txmm_pre_abort``:
+       Run on the RTL of 655d32d (the merge sends the aborting word, pulses ``txmm_pre_abort``
+       and reads no more of the frame; the same results on 023f140 before it) with the checkers
+       that know ``txmm_pre_abort``:
        ``make test-sensor_preempt_link_rand_10g`` 2 passed, 0 failed (5 and 3 frames ended, 2
        and 3 seen suspended at the failure); ``make test-preempt_link_rand_25g`` 2 passed, 0
        failed (7 and 9 frames ended, 4 and 5 seen suspended); the TX buffer idle with every page
