@@ -991,6 +991,72 @@ Checkers common to these tests:
        counts it from the end of that block, TX framer page, "Slot scheduler and line rate").
      - none
      - ``preempt_link_reverify_cycles_max`` (printed), ``preempt_link_aborted`` (frames)
+   * - link failures during preemption, random moments and kinds
+     - ``sensor_preempt_link_rand_10g`` (sensor port at 10G: class 0 preemptable, class 1
+       express), ``preempt_link_rand_25g`` (gateway at 25G: classes 0 to 3 preemptable, 4 to 7
+       express); seeds 1 and 2
+     - Loopback, ``MERGE_EN`` with verification (SUCCEEDED first), ``ADD_FRAG_SIZE`` 0,
+       ``MAX_FRAME_LEN`` 2000 (sensor port, 16 of its 32 pages) or 9216. Rounds on a drained
+       line until 15 to 24 failures: a preemptable frame P of 64 (128 where a cut is needed) to
+       1518 octets, one in seven a jumbo frame up to ``MAX_FRAME_LEN``, 0 to 2 express frames
+       ahead of it, bursts of 1 to 24 express frames of 64 to 1518 octets right behind it or
+       after a host gap, 1 to 4 frames of both MACs behind them; TVALID gaps in one round in
+       five, back-to-back beats otherwise. The failure is aimed before any cut (the express
+       frames are queued once ``LINK_STATUS`` shows it), at the cut word, while P is suspended,
+       while a continuation is on the line, at the resume, or right after P was ended (a
+       second failure from 0 to 80 % of the line time of P's unsent rest after the aborting
+       continuation); each aim twice in the first 12 rounds. Kinds, each at least twice:
+       signal detect low (0.6 to 2 us), local-fault and remote-fault ordered sets from the
+       SerDes's link-partner encoder (2 to 4 us), lock loss by bit errors (rate 0.3, 1 to 3
+       us), hi_ber by bit errors (rate 0.03, 4 us at 25G, 8 us at 10G, ``PRX_BER_TIMER``
+       shortened). ``RA_CTRL.FAULT_REACT`` 0 or 1 per round. Checks:
+       every bound checker (``a_no_gap_known_len`` of ``vg_if_txq_ctx_sva`` on both read
+       contexts among them) and the watchdog; per failure the ``LINK_STATUS`` bit of its kind,
+       ``TXMM_STATUS`` INITIAL with ``PREEMPT_ACTIVE`` low, a verify mPacket after it,
+       SUCCEEDED again, no cut from 150 ns (25G) or 250 ns (10G) after ``LINK_STATUS`` showed
+       it to the next respond mPacket, a cut within 20 us (50 us) of the success. On the TX line
+       (the monitor's mPackets): the only mPacket with a line error is a continuation of at most
+       one word, during a failure and before the verify mPacket after it; no verify or respond
+       mPacket while a frame is suspended; a frame suspended on the line when ``LINK_STATUS``
+       showed the failure whose next mPacket comes later than the guard above is ended by it;
+       after each ended frame the next preemptable mPacket is an SMD-S (a new frame) whose
+       frame reaches its FCS without a line error; when it starts is not checked (the merge reads
+       no more of the ended frame, so the pages bound it by nothing the line shows); no frame
+       ended in a round aimed before any cut, at most one in the others (two with a second
+       failure). TX buffer after the bring-up, after every round once the line has drained and
+       at the end (TX queue manager page, "Frames the merge ended early"): ``TXQ_FREE`` equal to
+       the pages of ``TXQ_PAGE_INFO``, every ``TXQ_FILL`` 0, every class's ``TXQ_TX_SPACE`` bit
+       set, ``IRQ_CAUSE`` ``TX_CT_UNDERRUN`` and ``TX_DROP`` clear, ``TX_CT_UNDERRUNS`` 0. Line
+       scoreboard (``vg_pre_link_sb``), mPacket checker, host RX scoreboard (intact, in order;
+       frames missing only as frames on the TX line from 1 us before an injection to 2 us after
+       the link was seen up); ``MM_LINK_ABORT`` and
+       ``MM_FRAG_TX`` (the aborting continuations included) against the line, ``MM_VERIFY_TX``,
+       ``MM_RESPOND_TX``, ``MM_VERIFY_OK`` (from the successes seen to those plus the second
+       failures: a verification may succeed between the two), ``MM_VERIFY_FAIL`` 0,
+       ``TX_CT_UNDERRUNS``, ``TX_ABORT_DROPS``, ``TX_OVERSIZE_DROPS`` and ``TX_LIMIT_DROPS`` 0;
+       at least two frames ended and one seen suspended at the failure. The test sees the line,
+       the registers and the counters only: the merge's pulses to the read context are the bound
+       checkers' (``vg_if_txq_ctx_sva``, ``vg_if_mmctl_sva``).
+       Run on the RTL of 655d32d (the merge sends the aborting word, pulses ``txmm_pre_abort``
+       and reads no more of the frame; the same results on 023f140 before it) with the checkers
+       that know ``txmm_pre_abort``:
+       ``make test-sensor_preempt_link_rand_10g`` 2 passed, 0 failed (5 and 3 frames ended, 2
+       and 3 seen suspended at the failure); ``make test-preempt_link_rand_25g`` 2 passed, 0
+       failed (7 and 9 frames ended, 4 and 5 seen suspended); the TX buffer idle with every page
+       free at each of its 16 to 20 checks. Shown to fire on the RTL of bbb8968 (the merge
+       reading the rest of an ended frame at one word per cycle, no ``txmm_pre_abort``): with
+       these checkers the bench does not compile there (the binds connect ``txmm_pre_abort``);
+       with their two ``txmm_pre_abort`` connections tied to 0 in the work tree (not kept),
+       ``make test-sensor_preempt_link_rand_10g`` 0 passed, 2 failed, both seeds stopped by
+       ``a_pre_pace`` of ``vg_if_mmctl_sva`` (four words ahead of ``txfr_ready``) at the first
+       end; with the checkers of bbb8968 it failed seed 1 (``a_no_gap_known_len`` on the
+       preemptable read context) and passed seed 2 (3 frames ended). Nothing on the line or in
+       the registers shows the merge reading the rest, so only the bound checkers tell that RTL
+       from the final one.
+     - none
+     - ``preempt_link_rand_failures``, ``preempt_link_rand_aborted``,
+       ``preempt_link_rand_suspended_at_seen``, ``preempt_link_rand_successors`` (frames, no
+       target), ``preempt_link_rand_reverify_cycles_max`` (printed)
    * - line rate with preemption
      - ``preempt_linerate_25g`` (seed 1)
      - Gateway at 25G, loopback, classes 0 to 3 preemptable, 4 to 7 express, ``MERGE_EN`` with
