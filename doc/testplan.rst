@@ -991,6 +991,64 @@ Checkers common to these tests:
        counts it from the end of that block, TX framer page, "Slot scheduler and line rate").
      - none
      - ``preempt_link_reverify_cycles_max`` (printed), ``preempt_link_aborted`` (frames)
+   * - discard of a frame ended at a link failure
+     - ``sensor_preempt_link_disc_10g`` (sensor port), ``preempt_link_disc_10g``,
+       ``preempt_link_disc_25g`` (gateway), seeds 1, 2 and 3
+     - Loopback, ``MERGE_EN`` with verification SUCCEEDED, ``TSEL_PMAC_MAP`` with one class
+       preemptable and the others express (sensor port: class 0 and class 1; gateway: a pair
+       drawn per seed), ``RA_CTRL.FAULT_REACT`` 0, the PTP clock set. Each round: a
+       1514-octet preemptable frame, right behind it 24 express frames, then one more
+       1514-octet preemptable frame, all with a two-step timestamp request, from the host at
+       its full rate. The first express frame cuts the first frame; at an offset inside the
+       time the express frames keep the line (stratified over the rounds) the link fails.
+       Phase A: ``pma_rx_signal_detect`` low for 800 ns; phase B: the SerDes's link-partner
+       encoder sends local-fault or remote-fault ordered sets for 2.5 us (the stream switches
+       also cost block lock); both with 200-octet express frames; phase C: the same failures
+       with 1514-octet express frames (on the sensor port the cut falls at about 970 octets).
+       Three rounds per phase (``+ROUNDS=``). Checks: every bound checker, among them the
+       read-context stream checker's no-gap rule on ``txq_pre`` and the merge-control
+       checker's done and grant accounting; the frame cut and ended on the line by a
+       continuation of at most one word with /E/, never delivered; no cut from the failure
+       to the first respond mPacket after the link's return; every other frame on the TX line
+       and at the host RX intact (zlib FCS), the next preemptable frame after the discard
+       included; frames missing at the host RX at most those on the line during the
+       failures. The discard, from a probe bound into ``vg_tsn_mac``
+       (``dv/tests/preempt/vg_pre_disc_if.sv``): the words taken from the preemptable context
+       after the aborting word equal the frame's words after it less at most 3; no cycle
+       without a context word; the words taken within 3 of the cycles with ``txfr_ready``
+       high; the cycles from the aborting word to the context's eof transfer within 12 / r of
+       R / (r f), with R the rest in words, r 0.4 words per cycle at 10G and 1 at 25G, f the
+       share of data slots in one express frame on the line (the tolerance: 3 words the merge
+       may be ahead, 2 of ``txfr_ready`` over the column enables, 3 slots of an express
+       frame's preamble and gap at either end, 1 of the deficit idle count, 3 of a verify or
+       respond mPacket's overhead); an express frame still on the line after the discard.
+       ``MM_LINK_ABORT`` equal to the frames ended, ``MM_FRAG_TX``, ``MM_VERIFY_TX``,
+       ``MM_RESPOND_TX``, ``MM_VERIFY_OK``, ``MM_VERIFY_FAIL`` 0, ``TX_CT_UNDERRUNS`` 0,
+       ``TS_CPL_DROPS`` 0; TX frame, octet, OK, error, unicast, size-bin and class counters
+       from the frames on the line (an ended frame as its fragments and the aborting word);
+       ``RX_FRAMES_OK`` and the per-class stored frames equal to the frames at the host RX, no
+       RX tail drop; one timestamp completion per frame in the order the frames ended on the
+       line (ID, VALID, ABORTED for the ended frame only, the two-step time within one core
+       cycle of the PTP time of its /S/ block at the PMA interface). Not checked: the RX
+       error counters of the frames cut by the failures (where the lock loss cuts a frame is
+       not modelled); the host keeps writing during the discard on the sensor port (its 4 KB
+       buffer holds it back), on the gateway it may have finished (printed per discard).
+       On commit ``bbb8968`` (the merge discarding at one word per cycle)
+       ``make test-sensor_preempt_link_disc_10g`` (``VG_COVERAGE=0``) failed on seeds 1, 2 and
+       3: ``a_no_gap_known_len`` (``vg_if_txq_ctx_sva`` on ``txq_pre``, "gap inside a frame
+       of known length") stopped each run in phase A round 0, 97 ns (seed 2), 177 ns (seed 3)
+       and 289 ns (seed 1) after the framer took the aborting word. Runs of the same build
+       with the stop lifted (``+verilator+error+limit+100000``, diagnostics, not make
+       targets), seeds 1 to 3: all nine rounds of each seed ended their frame (9
+       ``MM_LINK_ABORT``), every round discarded about one word per cycle (55 to 170 cycles
+       for rests of 55 to 173 words, against about 430 cycles for 172 words at 10G), every
+       phase A and B round had 2 to 6 cycles without a context word, phase C rounds 0 or 1
+       (seed 2: two of three rounds); the counters, completions and scoreboards matched.
+     - none
+     - ``preempt_link_disc_cycles_max`` and ``_min`` (core cycles),
+       ``preempt_link_disc_ratio_max`` and ``_min`` (measured over expected; checked per
+       round against the tolerance above), ``preempt_link_disc_rest_words_max``,
+       ``preempt_link_disc_ended`` (frames)
    * - line rate with preemption
      - ``preempt_linerate_25g`` (seed 1)
      - Gateway at 25G, loopback, classes 0 to 3 preemptable, 4 to 7 express, ``MERGE_EN`` with

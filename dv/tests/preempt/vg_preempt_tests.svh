@@ -15,6 +15,7 @@
 `include "vg_pre_test_vr_wait.svh"
 `include "vg_pre_link_sb.svh"
 `include "vg_pre_test_link.svh"
+`include "vg_pre_test_link_disc.svh"
 `include "vg_pre_test_linerate.svh"
 `include "vg_pre_test_sw_hold.svh"
 `include "vg_pre_test_verify_ret.svh"
@@ -29,6 +30,7 @@ function automatic vg_test_base make_preempt_test(string name, vg_env env);
   vg_pre_test_latency_mode t_lm;
   vg_pre_test_vr_wait t_vr;
   vg_pre_test_link    t_lk;
+  vg_pre_test_link_disc t_lkd;
   vg_pre_test_linerate t_lr;
   vg_pre_test_sw_hold t_hold;
   vg_pre_test_verify_ret t_vret;
@@ -88,6 +90,11 @@ function automatic vg_test_base make_preempt_test(string name, vg_env env);
     "preempt_link_25g", "preempt_link_10g": begin
       t_lk = new(env, name, name == "preempt_link_25g");
       return t_lk;
+    end
+    "sensor_preempt_link_disc_10g", "preempt_link_disc_10g", "preempt_link_disc_25g": begin
+      t_lkd = new(env, name, name == "preempt_link_disc_25g",
+                  name == "sensor_preempt_link_disc_10g");
+      return t_lkd;
     end
     "preempt_linerate_25g": begin
       t_lr = new(env);

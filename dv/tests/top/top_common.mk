@@ -27,12 +27,13 @@ VG_IF_SVA_FILES = dv/sva/if/vg_if_txq_ctx_sva.sv dv/sva/if/vg_if_tsel_grant_sva.
 # Corner-case cover properties of the requirements (dv/coverage, test plan "Cover points").
 VG_TOP_TB_FILES += dv/coverage/vg_cov_corner.sv dv/coverage/cov_bind.sv
 VG_TOP_TB_FILES += dv/agents/vg_pwr_if.sv dv/sva/vg_pwr_gate_sva.sv dv/sva/vg_pwr_q_sva.sv dv/sva/vg_pwr_xfer_sva.sv dv/sva/vg_pwr_hs_sva.sv dv/sva/pwr_bind.sv
-# Probes of the power tests, bound in every build of tb_vg_top (before the test package, which
-# imports their holder package): they only read design signals (interfaces that count edges and
-# pulses), so the design is the same with them.
+# Probes of the power tests and of the frame preemption tests, bound in every build of
+# tb_vg_top (before the test package, which imports their holder packages): they only read
+# design signals (interfaces that count edges and pulses), so the design is the same with them.
 VG_TOP_PROBE_FILES = dv/tests/pwr/vg_pwr_test_wake_if.sv dv/tests/pwr/vg_pwr_test_rev_q_if.sv \
   dv/tests/pwr/vg_pwr_test_rev_q_gcl_if.sv dv/tests/pwr/vg_pwr_probe_pkg.sv \
   dv/tests/pwr/vg_pwr_test_wake_bind.sv dv/tests/pwr/vg_pwr_test_rev_q_bind.sv \
-  dv/tests/pwr/vg_pwr_test_rev_q_gcl_bind.sv
+  dv/tests/pwr/vg_pwr_test_rev_q_gcl_bind.sv dv/tests/preempt/vg_pre_disc_if.sv \
+  dv/tests/preempt/vg_pre_probe_pkg.sv dv/tests/preempt/vg_pre_disc_bind.sv
 VG_TOP_TB_ARGS = --timescale 1ps/1fs -Idv/coverage -Idv/tests/top -Idv/tests/rxpath \
   -Idv/tests/fc -Idv/tests/preempt -Idv/tests/pwr -LDFLAGS -lz

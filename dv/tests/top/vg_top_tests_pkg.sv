@@ -8,6 +8,7 @@ package vg_top_tests_pkg;
   timeunit 1ps; timeprecision 1fs;
   import vg_dv_pkg::*;
   import vg_pwr_probe_pkg::*;
+  import vg_pre_probe_pkg::*;
   `include "vg_test_base.svh"
   `include "vg_test_apb_regs.svh"
   `include "vg_test_reset_init.svh"
