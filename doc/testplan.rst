@@ -1013,15 +1013,16 @@ Checkers common to these tests:
        and at the host RX intact (zlib FCS), the next preemptable frame after the discard
        included; frames missing at the host RX at most those on the line during the
        failures. The discard, from a probe bound into ``vg_tsn_mac``
-       (``dv/tests/preempt/vg_pre_disc_if.sv``): the words taken from the preemptable context
-       after the aborting word equal the frame's words after it less at most 3; no cycle
-       without a context word; the words taken within 3 of the cycles with ``txfr_ready``
-       high; the cycles from the aborting word to the context's eof transfer within 12 / r of
-       R / (r f), with R the rest in words, r 0.4 words per cycle at 10G and 1 at 25G, f the
-       share of data slots in one express frame on the line (the tolerance: 3 words the merge
-       may be ahead, 2 of ``txfr_ready`` over the column enables, 3 slots of an express
-       frame's preamble and gap at either end, 1 of the deficit idle count, 3 of a verify or
-       respond mPacket's overhead); an express frame still on the line after the discard.
+       (``dv/tests/preempt/vg_pre_disc_if.sv``), from the framer's take of the aborting word
+       to the context's eof transfer: the words taken from the preemptable context equal the
+       frame's R words after the aborting word less at most 8; no cycle without a context
+       word; the words taken at most 8 more and at most 3 fewer than the cycles with
+       ``ptx_col_en`` high (the interface page's pace over a run with a discard; the merge
+       page's one word per column enable, with the lane buffer's two words and the output
+       register's one); the cycles within 10 / r of R / r, r the column-enable rate (0.4 per
+       cycle at 10G, 1 at 25G; the tolerance: the 8 words the merge may be ahead and 2 for the
+       column-enable cadence over the window); an express frame still on the line after the
+       discard (both contexts read at the line's rate at once).
        ``MM_LINK_ABORT`` equal to the frames ended, ``MM_FRAG_TX``, ``MM_VERIFY_TX``,
        ``MM_RESPOND_TX``, ``MM_VERIFY_OK``, ``MM_VERIFY_FAIL`` 0, ``TX_CT_UNDERRUNS`` 0,
        ``TS_CPL_DROPS`` 0; TX frame, octet, OK, error, unicast, size-bin and class counters
@@ -1044,10 +1045,16 @@ Checkers common to these tests:
        for rests of 55 to 173 words, against about 430 cycles for 172 words at 10G), every
        phase A and B round had 2 to 6 cycles without a context word, phase C rounds 0 or 1
        (seed 2: two of three rounds); the counters, completions and scoreboards matched.
+       On the merge of ``75b0dca`` (the discard paced by ``ptx_col_en``), ``VG_COVERAGE=0``:
+       ``make test-sensor_preempt_link_disc_10g``, ``make test-preempt_link_disc_10g`` and
+       ``make test-preempt_link_disc_25g`` 3 passed, 0 failed each; no cycle without a context
+       word; the words taken equal the cycles with ``ptx_col_en`` in every round, 5 to 6 (10G)
+       or 4 to 5 (25G) fewer than R; discards of 155 to 419 cycles (sensor port), 306 to 439
+       (gateway at 10G) and 33 to 166 (gateway at 25G), 0.868 to 0.976 of R / r.
      - none
      - ``preempt_link_disc_cycles_max`` and ``_min`` (core cycles),
-       ``preempt_link_disc_ratio_max`` and ``_min`` (measured over expected; checked per
-       round against the tolerance above), ``preempt_link_disc_rest_words_max``,
+       ``preempt_link_disc_ratio_max`` and ``_min`` (measured over R / r; checked per round
+       against the tolerance above), ``preempt_link_disc_rest_words_max``,
        ``preempt_link_disc_ended`` (frames)
    * - line rate with preemption
      - ``preempt_linerate_25g`` (seed 1)

@@ -7,4 +7,4 @@ preempt_link_disc_10g_FILES    = $(PRE_TB_FILES)
 preempt_link_disc_10g_ARGS     = $(PRE_TB_ARGS) -GCFG=0
 preempt_link_disc_10g_PLUSARGS = +TEST=preempt_link_disc_10g
 preempt_link_disc_10g_SEEDS    = 1 2 3
-preempt_link_disc_10g_COST     = 40
+preempt_link_disc_10g_COST     = 12

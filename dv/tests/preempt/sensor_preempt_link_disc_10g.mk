@@ -8,4 +8,4 @@ sensor_preempt_link_disc_10g_FILES    = $(PRE_TB_FILES)
 sensor_preempt_link_disc_10g_ARGS     = $(PRE_TB_ARGS) -GCFG=1
 sensor_preempt_link_disc_10g_PLUSARGS = +TEST=sensor_preempt_link_disc_10g
 sensor_preempt_link_disc_10g_SEEDS    = 1 2 3
-sensor_preempt_link_disc_10g_COST     = 40
+sensor_preempt_link_disc_10g_COST     = 12

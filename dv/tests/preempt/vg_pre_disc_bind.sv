@@ -11,6 +11,7 @@ module vg_pre_disc_bind (
     input logic mp_cont,
     input logic mp_pmac,
     input logic mp_err,
+    input logic col_en,
     input logic pre_valid,
     input logic pre_ready,
     input logic pre_eof
@@ -26,6 +27,7 @@ module vg_pre_disc_bind (
       .mp_cont  (mp_cont),
       .mp_pmac  (mp_pmac),
       .mp_err   (mp_err),
+      .col_en   (col_en),
       .pre_valid(pre_valid),
       .pre_ready(pre_ready),
       .pre_eof  (pre_eof)
@@ -44,6 +46,7 @@ bind vg_tsn_mac vg_pre_disc_bind u_pre_disc_bind (
     .mp_cont  (txmm_cont),
     .mp_pmac  (txmm_pmac),
     .mp_err   (txmm_err),
+    .col_en   (ptx_col_en),
     .pre_valid(txq_pre_valid),
     .pre_ready(txmm_pre_ready),
     .pre_eof  (txq_pre_eof)

@@ -5,9 +5,10 @@
 // takes a one-word continuation ended with /E/ (txmm_sop, txmm_eop, txmm_cont, txmm_pmac and
 // txmm_err with txmm_valid and txfr_ready: the aborting word of a suspended frame, TX MAC merge
 // page, "Link failure") it opens a record; from the next edge on it counts the cycles with
-// txfr_ready high, the words taken from the preemptable context and the cycles in which that
-// context presents no word, up to and including the edge at which the context's eof word is
-// taken, which closes the record. Every closed record is queued for the test. It only reads
+// txfr_ready high, the cycles with ptx_col_en high (the line section's column enable, which
+// paces the discard), the words taken from the preemptable context and the cycles in which
+// that context presents no word, up to and including the edge at which the context's eof word
+// is taken, which closes the record. Every closed record is queued for the test. It only reads
 // design signals.
 interface vg_pre_disc_if (
     input logic clk_core,
@@ -20,6 +21,8 @@ interface vg_pre_disc_if (
     input logic mp_cont,
     input logic mp_pmac,
     input logic mp_err,
+    // column enable of the TX line section, pcs_tx
+    input logic col_en,
     // preemptable read-context stream, txq to txmm
     input logic pre_valid,
     input logic pre_ready,
@@ -32,6 +35,7 @@ interface vg_pre_disc_if (
     realtime abort_t;
     realtime eof_t;
     int      ready_cycles;  // cycles with txfr_ready high, after the aborting word
+    int      col_cycles;    // cycles with ptx_col_en high in that window
     int      words;         // words taken from the preemptable context in that window
     int      gaps;          // cycles in that window with txq_pre_valid low
   } rec_t;
@@ -55,6 +59,7 @@ interface vg_pre_disc_if (
     end else begin
       if (open) begin
         if (mp_ready === 1'b1) cur.ready_cycles++;
+        if (col_en === 1'b1) cur.col_cycles++;
         if (pre_valid !== 1'b1) cur.gaps++;
         if (pre_valid === 1'b1 && pre_ready === 1'b1) begin
           cur.words++;
@@ -74,6 +79,7 @@ interface vg_pre_disc_if (
           cur.abort_edge = edges;
           cur.abort_t = $realtime;
           cur.ready_cycles = 0;
+          cur.col_cycles = 0;
           cur.words = 0;
           cur.gaps = 0;
         end

@@ -39,21 +39,18 @@
 //   discard included, and the line drained at the end of each round;
 // - host RX: every frame delivered intact and in order (host RX scoreboard, zlib FCS); the
 //   frames missing there at most the frames on the TX line while the link failed;
-// - the discard, from the probe of vg_tsn_mac (vg_pre_disc_if): one record per round; the
-//   words taken from the preemptable context after the aborting word are the frame's words
-//   after it (from the frame length and the first fragment on the line), less at most the
-//   three words the merge may hold; no cycle without a word from the context during the
-//   discard; at most three words more than the cycles with txfr_ready high, and at least
-//   three fewer (the merge page: a word in each cycle with txfr_ready high); the cycles from
-//   the aborting word to the context's eof transfer against the line's pace: the rest R words
-//   at r words per cycle (0.4 at 10G, 1 at 25G) on the data slots of the express frames the
-//   line carries (share f = data words / line words of one express frame, IPG 12 and
-//   preamble 8 octets), expected R / (r f), tolerance 12 words / r (3 words the merge may be
-//   ahead, 2 the txfr_ready count may exceed the column-enable count, 3 slots of one express
-//   frame's preamble, /T/ and IPG at either edge of the window, 1 for the deficit idle count,
-//   3 for a verify or respond mPacket's preamble and gap inside the window); the line must
-//   still carry an express frame after the discard (else the pace is not defined by the
-//   express frames and the round is a failure of the test's timing);
+// - the discard, from the probe of vg_tsn_mac (vg_pre_disc_if): one record per round, from
+//   the framer's take of the aborting word to the context's eof transfer; the words taken from
+//   the preemptable context in it are the frame's R words after the aborting word (from the
+//   frame length and the first fragment on the line), less at most the eight the merge may be
+//   ahead of the line; no cycle without a word from the context; the words taken at most
+//   eight more and at most three fewer than the cycles with ptx_col_en high (the interface
+//   page's pace over a run with a discard; the merge page: one word in each cycle with
+//   ptx_col_en high, the lane buffer's two words and the output register's one either way);
+//   the cycles of the record against the line's pace, R / r with r the column-enable rate
+//   (0.4 per cycle at 10G, 1 at 25G), tolerance 10 / r (the eight words the merge may be
+//   ahead, two for the column-enable cadence over the window); an express frame still on the
+//   line after the discard (so that both contexts were read at the line's rate at once);
 // - statistics: MM_LINK_ABORT equal to the frames ended, MM_FRAG_TX, MM_VERIFY_TX and
 //   MM_RESPOND_TX equal to the mPackets on the line, MM_VERIFY_OK the verifications that
 //   succeeded, MM_VERIFY_FAIL 0, TX_CT_UNDERRUNS 0, TS_CPL_DROPS 0; TX_FRAMES, TX_OCTETS,
@@ -67,7 +64,7 @@
 //   the PMA interface.
 // METRIC preempt_link_disc_cycles_max / _min: core cycles from the aborting word to the
 // preemptable context's eof transfer; METRIC preempt_link_disc_ratio_max / _min: those cycles
-// over the expected R / (r f); METRIC preempt_link_disc_rest_words_max: R; METRIC
+// over the expected R / r; METRIC preempt_link_disc_rest_words_max: R; METRIC
 // preempt_link_disc_ended: frames ended by a failure.
 class vg_pre_test_link_disc extends vg_pre_test_base;
   `include "vg_sideband.vh"
@@ -293,7 +290,6 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
     int                    exp0 = env.mpkt.exp_start_t.size();
     real                   r = s25g ? 1.0 : 0.4;
     real                   gbps = s25g ? 25.0 : 10.0;
-    real                   f_data = real'(words_of(exp_len - 4)) / (real'(exp_len + 20) / 8.0);
     real                   frame_ns = real'(exp_len + 20) * 8.0 / gbps;
     real                   win_ns = N_EXP * frame_ns;
     real                   detect_ns = (fk == F_SIGDET) ? 100.0 : (s25g ? 200.0 : 400.0);
@@ -314,6 +310,7 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
     realtime               r_eof_t;
     int                    r_words;
     int                    r_ready;
+    int                    r_col;
     int                    r_gaps;
     int                    st;
     p1 = mk_ts_frame(pre_cls, PRE_LEN);
@@ -332,7 +329,7 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
     end
     n1 = env.mpkt.asm_q.size();
     rest = words_of(PRE_LEN - 4) - n1 / 8 - 1;
-    disc_ns = real'(rest) / (r * f_data) * 2.56;
+    disc_ns = real'(rest) / r * 2.56;
     lo_ns = 50.0;
     hi_ns = win_ns - detect_ns - frame_ns - disc_ns - 300.0;
     if (hi_ns > 8000.0) hi_ns = 8000.0;
@@ -396,32 +393,32 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
     r_eof_t = probe_vif.done_q[rec0].eof_t;
     r_words = probe_vif.done_q[rec0].words;
     r_ready = probe_vif.done_q[rec0].ready_cycles;
+    r_col = probe_vif.done_q[rec0].col_cycles;
     r_gaps = probe_vif.done_q[rec0].gaps;
     begin
       longint cyc = r_eof_edge - r_abort_edge;
-      real    e_cyc = real'(rest) / (r * f_data);
-      real    tol = 12.0 / r;
+      real    e_cyc = real'(rest) / r;
+      real    tol = 10.0 / r;
       real    ratio = real'(cyc) / e_cyc;
       int     after = 0;
       for (int i = exp0; i < env.mpkt.exp_start_t.size(); i++)
         if (env.mpkt.exp_start_t[i] > r_eof_t + 200ns) after++;
-      $display("INFO  %s: discard: %0d cycles from the aborting word (%0t) to the context's eof transfer, expected %0.1f +- %0.1f (rest %0d words at %0.1f words per cycle on data-slot share %0.3f); %0d words taken, %0d cycles with txfr_ready, %0d cycles without a context word; %0d express frames started after it",
-               name, cyc, r_abort_t, e_cyc, tol, rest, r, f_data, r_words, r_ready,
-               r_gaps, after);
-      if (r_words > rest || r_words < rest - 3)
-        fail($sformatf("%s: %0d words taken from the preemptable context after the aborting word, the frame has %0d after it (at most 3 held by the merge)",
+      $display("INFO  %s: discard: %0d cycles from the aborting word (%0t) to the context's eof transfer, expected %0.1f +- %0.1f (rest %0d words at %0.1f words per cycle); %0d words taken, %0d cycles with ptx_col_en, %0d with txfr_ready, %0d cycles without a context word; %0d express frames started after it",
+               name, cyc, r_abort_t, e_cyc, tol, rest, r, r_words, r_col, r_ready, r_gaps, after);
+      if (r_words > rest || r_words < rest - 8)
+        fail($sformatf("%s: %0d words taken from the preemptable context after the aborting word, the frame has %0d after it (the merge may be at most 8 ahead)",
                        tag, r_words, rest));
       if (r_gaps != 0)
         fail($sformatf("%s: %0d cycles without a word from the preemptable context during the discard",
                        tag, r_gaps));
-      if (r_words > r_ready + 3)
-        fail($sformatf("%s: the merge took %0d words during the discard, %0d cycles with txfr_ready high: more than 3 ahead of the line's pace",
-                       tag, r_words, r_ready));
-      if (r_words < r_ready - 3)
-        fail($sformatf("%s: the merge took %0d words during the discard, %0d cycles with txfr_ready high: more than 3 behind one word per txfr_ready cycle",
-                       tag, r_words, r_ready));
+      if (r_words > r_col + 8)
+        fail($sformatf("%s: the merge took %0d words during the discard, %0d cycles with ptx_col_en high: more than 8 ahead of the line's pace",
+                       tag, r_words, r_col));
+      if (r_words < r_col - 3)
+        fail($sformatf("%s: the merge took %0d words during the discard, %0d cycles with ptx_col_en high: more than 3 behind one word per column enable",
+                       tag, r_words, r_col));
       if (after == 0)
-        fail($sformatf("%s: no express frame on the line after the discard: the test's failure offset left the line idle, the pace is not defined by the express frames",
+        fail($sformatf("%s: no express frame on the line after the discard: the round did not run the discard beside express frames (the test's failure offset)",
                        tag));
       if (real'(cyc) < e_cyc - tol || real'(cyc) > e_cyc + tol)
         fail($sformatf("%s: the discard took %0d cycles, expected %0.1f +- %0.1f at the line's pace",
