@@ -1034,17 +1034,21 @@ Checkers common to these tests:
        error counters of the frames cut by the failures (where the lock loss cuts a frame is
        not modelled); the host keeps writing during the discard on the sensor port (its 4 KB
        buffer holds it back), on the gateway it may have finished (printed per discard).
-       On commit ``bbb8968`` (the merge discarding at one word per cycle)
-       ``make test-sensor_preempt_link_disc_10g`` (``VG_COVERAGE=0``) failed on seeds 1, 2 and
-       3: ``a_no_gap_known_len`` (``vg_if_txq_ctx_sva`` on ``txq_pre``, "gap inside a frame
-       of known length") stopped each run in phase A round 0, 97 ns (seed 2), 177 ns (seed 3)
-       and 289 ns (seed 1) after the framer took the aborting word. Runs of the same build
-       with the stop lifted (``+verilator+error+limit+100000``, diagnostics, not make
-       targets), seeds 1 to 3: all nine rounds of each seed ended their frame (9
-       ``MM_LINK_ABORT``), every round discarded about one word per cycle (55 to 170 cycles
-       for rests of 55 to 173 words, against about 430 cycles for 172 words at 10G), every
-       phase A and B round had 2 to 6 cycles without a context word, phase C rounds 0 or 1
-       (seed 2: two of three rounds); the counters, completions and scoreboards matched.
+       With the RTL of ``bbb8968`` (the merge discarding at one word per cycle),
+       ``VG_COVERAGE=0``: ``make test-sensor_preempt_link_disc_10g`` 0 passed, 3 failed:
+       ``a_no_gap_known_len`` (``vg_if_txq_ctx_sva`` on ``txq_pre``, "gap inside a frame of
+       known length") stopped each run in phase A round 0, 97 ns (seed 2), 177 ns (seed 3)
+       and 289 ns (seed 1) after the framer took the aborting word. Runs of that build with
+       the stop lifted (``+verilator+error+limit+100000``, diagnostics, not make targets),
+       seeds 1 to 3: all nine rounds ended their frame (``MM_LINK_ABORT`` 9), every discard
+       took about one word per cycle (55 to 170 cycles for rests of 68 to 173 words, expected
+       170 to 432.5), every phase A and B round had 1 to 7 cycles without a context word, and
+       one phase C round of seeds 1 and 2; no other check failed.
+       ``make test-preempt_link_disc_10g`` 0 passed, 3 failed: no gap on the gateway's
+       32-octet lines, every discard 117 to 172 cycles with 47 to 69 column enables (the pace
+       and time checks). ``make test-preempt_link_disc_25g`` 3 passed, 0 failed: at 25G
+       ``ptx_col_en`` is high in every cycle of the discard, so one word per cycle is the
+       line's pace there and this target does not tell that RTL from the mend.
        On the merge of ``75b0dca`` (the discard paced by ``ptx_col_en``), ``VG_COVERAGE=0``:
        ``make test-sensor_preempt_link_disc_10g``, ``make test-preempt_link_disc_10g`` and
        ``make test-preempt_link_disc_25g`` 3 passed, 0 failed each; no cycle without a context
