@@ -1,4 +1,4 @@
-# Frame preemption, gateway at 10G through the loopback: the link-failure discard test of
+# Frame preemption, gateway at 10G through the loopback: the link-failure end test of
 # sensor_preempt_link_disc_10g, one preemptable and one express class drawn per seed
 # (dv/tests/preempt/vg_pre_test_link_disc.svh).
 TESTS += preempt_link_disc_10g

@@ -1,20 +1,21 @@
 // sensor_preempt_link_disc_10g (sensor port), preempt_link_disc_10g and preempt_link_disc_25g
-// (gateway): a suspended preemptable frame ended at a link failure and the rest of it discarded
-// by the merge while express frames keep the line and the host keeps writing (TX MAC merge
+// (gateway): a suspended preemptable frame ended at a link failure while express frames keep
+// the line and the host keeps writing; the merge sends one aborting word of it and pulses
+// txmm_pre_abort, and the read context discards the rest of the frame itself (TX MAC merge
 // page, "Link failure"; Unit-to-unit interfaces page, "Read-context word streams, txq to txmm";
-// TX queue manager page, "Packet-buffer arbitration"). Through the SerDes loopback (the block
-// answers its own verify mPackets): MERGE_EN with verification SUCCEEDED (TXMM_VERIFY_TIME 1,
-// TXMM_MS_CYCLES 2000), TSEL_PMAC_MAP with one class preemptable and the others express
-// (sensor port: class 0 preemptable, class 1 express; gateway: one preemptable class and one
-// express class drawn per seed), ADD_FRAG_SIZE 0, RA_CTRL.FAULT_REACT 0 (the TX side does not
-// react to a received fault, so express frames keep going out during the failure), the PTP
-// clock set to a drawn time (TSU_CMD.SET, so that the clock model is anchored). Each round
-// puts on the host TX stream one 1514-octet preemptable frame, right behind it 24 express
-// frames, then one more 1514-octet preemptable frame (the next one after the discard); every
-// frame carries a two-step timestamp request. The first express frame cuts the preemptable
-// frame; after the cut is seen on the TX line and a drawn offset inside the time the express
-// frames keep the line (stratified over the rounds of a phase, so that the failure falls at
-// varied points of the suspended window), the link fails:
+// TX queue manager page, "Frames the merge ended early" and "Packet-buffer arbitration").
+// Through the SerDes loopback (the block answers its own verify mPackets): MERGE_EN with
+// verification SUCCEEDED (TXMM_VERIFY_TIME 1, TXMM_MS_CYCLES 2000), TSEL_PMAC_MAP with one class
+// preemptable and the others express (sensor port: class 0 preemptable, class 1 express;
+// gateway: one preemptable class and one express class drawn per seed), ADD_FRAG_SIZE 0,
+// RA_CTRL.FAULT_REACT 0 (the TX side does not react to a received fault, so express frames keep
+// going out during the failure), the PTP clock set to a drawn time (TSU_CMD.SET, so that the
+// clock model is anchored). Each round puts on the host TX stream one 1514-octet preemptable
+// frame, right behind it 24 express frames, then one more 1514-octet preemptable frame (the
+// next one after the end); every frame carries a two-step timestamp request. The first express
+// frame cuts the preemptable frame; after the cut is seen on the TX line and a drawn offset
+// inside the time the express frames keep the line (stratified over the rounds of a phase, so
+// that the failure falls at varied points of the suspended window), the link fails:
 // - phase A: pma_rx_signal_detect low for 800 ns (the PCS RX lock state machine is held in
 //   LOCK_INIT, block lock is lost), 200-octet express frames;
 // - phase B: the SerDes switches to its link-partner encoder sending local-fault (even rounds)
@@ -24,36 +25,44 @@
 //   is received once the receiver has locked to the partner; the bench has no way to put
 //   ordered sets into the loopback stream with the lock kept;
 // - phase C: the failures of A and B in turn, 1514-octet express frames (on the sensor port
-//   the cut then falls at about 970 octets and about 550 octets are discarded).
+//   the cut then falls at about 970 octets).
 // ROUNDS (plusarg, default 3) rounds per phase. After the link is back (LINK_STATUS clean) the
 // verification must succeed again.
 // Checks:
 // - every bound checker (the read-context stream checker on txq_pre with its no-gap rule for a
-//   frame of known length, the merge-control checker with the done and grant accounting, the
-//   mPacket stream checkers): a checker that fires fails the run;
+//   frame of known length and its txmm_pre_abort rules, the merge-control checker with its
+//   pace, done and grant accounting, the mPacket stream checkers): a checker that fires fails
+//   the run;
 // - the frame of each round is cut (the mPacket checker's open frame at the failure) and ended
 //   on the line by a continuation whose data is at most one word (vg_pre_link_sb: the octets
 //   seen are the first octets of that frame and it is not delivered); no cut on the line from
 //   the failure until the first respond mPacket after the link's return; every other frame on
-//   the TX line intact (line scoreboard, zlib FCS), the next preemptable frame after the
-//   discard included, and the line drained at the end of each round;
+//   the TX line intact (line scoreboard, zlib FCS), the next preemptable frame after the end
+//   included, and the line drained at the end of each round;
 // - host RX: every frame delivered intact and in order (host RX scoreboard, zlib FCS); the
 //   frames missing there at most the frames on the TX line while the link failed;
-// - the discard, from the probe of vg_tsn_mac (vg_pre_disc_if): one record per round, from
-//   the framer's take of the aborting word to the context's eof transfer; the words taken from
-//   the preemptable context in it are the frame's R words after the aborting word (from the
-//   frame length and the first fragment on the line), less at most the eight the merge may be
-//   ahead of the line; no cycle without a word from the context; the words taken at most
-//   eight more and at most three fewer than the cycles with ptx_col_en high (the interface
-//   page's pace over a run with a discard; the merge page: one word in each cycle with
-//   ptx_col_en high, the lane buffer's two words and the output register's one either way);
-//   the cycles of the record against the line's pace, R / r with r the column-enable rate
-//   (0.4 per cycle at 10G, 1 at 25G), tolerance 10 / r (the eight words the merge may be
-//   ahead, two for the column-enable cadence over the window); an express frame still on the
-//   line after the discard (so that both contexts were read at the line's rate at once);
+// - the end, from the probe of vg_tsn_mac (vg_pre_disc_if), one record per round, opened in
+//   the first cycle of the aborting word in the merge's output register: the frame's eof word
+//   not taken before it (the frame is 1514 octets, the first fragment at most about 1000), so
+//   txmm_pre_abort and txmm_pre_done in that cycle and txmm_pre_ready low in it; the words of
+//   the frame taken from the context before it at least the first fragment's words and the
+//   aborting word and at most two more (the words left in the lane); after that cycle no word
+//   of the ended frame presented on txq_pre (txq_pre_valid only with txq_pre_sof until the next
+//   frame's sof), and the next frame's eof word taken (that frame read to its end); one
+//   txmm_pre_abort per frame ended, none outside the cycle of an aborting word, no
+//   txmm_pre_drop; the merge's pace on the preemptable context (interface page: over any run
+//   since the last txmm_pre_drop, txmm_pre_ret or txmm_pre_abort, at most three words more
+//   than cycles with txfr_ready high) over the record's window and over the whole run; an
+//   express frame started on the line after the aborting word (the end came beside express
+//   frames);
+// - buffer and events after each round (TX queue manager page, "Frames the merge ended early":
+//   every page returned, nothing counted, no interrupt): TXQ_FREE back to all pages
+//   (TXQ_PAGE_INFO), every TXQ_FILL 0 and TXQ_TX_SPACE set for every class once the line has
+//   drained; IRQ_CAUSE TX_CT_UNDERRUN and TX_DROP not set;
 // - statistics: MM_LINK_ABORT equal to the frames ended, MM_FRAG_TX, MM_VERIFY_TX and
 //   MM_RESPOND_TX equal to the mPackets on the line, MM_VERIFY_OK the verifications that
-//   succeeded, MM_VERIFY_FAIL 0, TX_CT_UNDERRUNS 0, TS_CPL_DROPS 0; TX_FRAMES, TX_OCTETS,
+//   succeeded, MM_VERIFY_FAIL 0, TX_CT_UNDERRUNS 0, TX_ABORT_DROPS, TX_OVERSIZE_DROPS,
+//   TX_LIMIT_DROPS, TX_CT_TRUNC and TX_TAIL_DROPS 0, TS_CPL_DROPS 0; TX_FRAMES, TX_OCTETS,
 //   TX_FRAMES_OK, TX_OCTETS_OK, TX_FRAMES_ERR, TX_UCAST, the size bins and the class counters
 //   from the frames on the line (an ended frame counts as the octets of its fragments and the
 //   aborting word: TX framer page, "Statistics and register window"); RX_FRAMES_OK and the
@@ -62,10 +71,12 @@
 //   ended on the line, ID, VALID, ABORTED set only for the ended frame, and the two-step time
 //   of the other frames within one core cycle of the PTP time at which their /S/ block left
 //   the PMA interface.
-// METRIC preempt_link_disc_cycles_max / _min: core cycles from the aborting word to the
-// preemptable context's eof transfer; METRIC preempt_link_disc_ratio_max / _min: those cycles
-// over the expected R / r; METRIC preempt_link_disc_rest_words_max: R; METRIC
-// preempt_link_disc_ended: frames ended by a failure.
+// METRIC preempt_link_disc_ended: frames ended by a failure; METRIC
+// preempt_link_disc_abort_pulses: txmm_pre_abort pulses; METRIC preempt_link_disc_lane_words_max:
+// the most words of an ended frame taken beyond its first fragment and aborting word; METRIC
+// preempt_link_disc_pace_max: the largest pace excess on the preemptable context over the run;
+// METRIC preempt_link_disc_next_sof_cycles_max: core cycles from the aborting word to the next
+// preemptable frame's first word presented.
 class vg_pre_test_link_disc extends vg_pre_test_base;
   `include "vg_sideband.vh"
   `include "vg_regmap.vh"
@@ -98,7 +109,6 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
   realtime           fail_win_b[$];
   int                ended_n1[$];  // first-fragment octets of each frame ended, in order
   int                n_ended_used = 0;
-  int                host_in_disc[$];
   // Expected TX counters from the line.
   longint            tx_frames = 0;
   longint            tx_octets = 0;
@@ -109,12 +119,11 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
   longint            tx_bin[7];
   longint            tx_cls[8];
   // Figures.
-  longint            disc_cyc_max = 0;
-  longint            disc_cyc_min = 1 << 30;
-  real               ratio_max = 0.0;
-  real               ratio_min = 1.0e9;
-  int                rest_max = 0;
-  int                n_disc = 0;
+  int                lane_max = 0;
+  longint            next_sof_max = 0;
+  int                n_rec = 0;
+  // TX buffer pages (TXQ_PAGE_INFO), read after the bring-up.
+  int                n_pages = 0;
 
   function new(vg_env env, string name, bit s25g, bit sensor);
     super.new(name, env, s25g);
@@ -228,17 +237,6 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
     end
   endtask
 
-  // Host TX frames completed while a discard is in progress (the probe's record open).
-  task disc_watch();
-    int h0;
-    forever begin
-      while (probe_vif.open !== 1'b1) env.g_core.wait_cycles(1);
-      h0 = env.tx_host_frames;
-      while (probe_vif.open === 1'b1) env.g_core.wait_cycles(1);
-      host_in_disc.push_back(env.tx_host_frames - h0);
-    end
-  endtask
-
   // No cut on the TX line in [t_a, first respond mPacket started after t_a).
   function void check_no_cut(string tag, realtime t_a);
     realtime t_r = -1;
@@ -281,6 +279,46 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
     return (octets + 7) / 8;
   endfunction
 
+  // TX buffer idle once the line has drained (TX queue manager page, "Frames the merge ended
+  // early": every page of an ended frame returned): TXQ_FREE all pages, every TXQ_FILL 0, every
+  // class's TXQ_TX_SPACE bit set. The registers follow the page returns by a few cycles, so
+  // they are polled for up to 2000 core cycles.
+  task check_buffer_idle(string tag);
+    bit [31:0] fr;
+    bit [31:0] sp;
+    bit [31:0] fl;
+    int        busy_c;
+    longint    c0 = env.g_core.vif.cycles;
+    forever begin
+      env.reg_read(16'h4008, fr);  // TXQ_FREE
+      env.reg_read(16'h4070, sp);  // TXQ_TX_SPACE
+      busy_c = -1;
+      for (int c = 0; c < env.num_classes; c++) begin
+        env.reg_read(16'h4030 + 16'(4 * c), fl);  // TXQ_FILL[c]
+        if (fl[15:0] != 0 && busy_c < 0) busy_c = c;
+      end
+      if (int'(fr[15:0]) == n_pages && busy_c < 0 &&
+          sp[7:0] == 8'((1 << env.num_classes) - 1))
+        break;
+      if (env.g_core.vif.cycles - c0 > 2000) begin
+        fail($sformatf("%s: TX buffer not idle after the line drained: TXQ_FREE %0d of %0d pages, TXQ_TX_SPACE 0x%02x, first class with TXQ_FILL above 0: %0d",
+                       tag, fr[15:0], n_pages, sp[7:0], busy_c));
+        break;
+      end
+      env.g_core.wait_cycles(100);
+    end
+  endtask
+
+  // No underrun interrupt (TX_CT_UNDERRUN) and no drop interrupt (TX_DROP) from the ended
+  // frames (TX queue manager page, "Frames the merge ended early").
+  task check_irq(string tag);
+    bit [31:0] v;
+    env.reg_read(IRQ_CAUSE, v);
+    if (v[VG_IRQ_TX_CT_UNDERRUN])
+      fail($sformatf("%s: IRQ_CAUSE 0x%08x: TX_CT_UNDERRUN set", tag, v));
+    if (v[VG_IRQ_TX_DROP]) fail($sformatf("%s: IRQ_CAUSE 0x%08x: TX_DROP set", tag, v));
+  endtask
+
   task run_round(string ph, int k, fail_e fk, int exp_len);
     string                 tag = $sformatf("phase %s round %0d (%s, express frames of %0d octets)",
                                            ph, k, F_NAME[fk], exp_len);
@@ -288,7 +326,6 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
     int                    ab0 = sb.n_aborted;
     int                    rec0 = probe_vif.done_q.size();
     int                    exp0 = env.mpkt.exp_start_t.size();
-    real                   r = s25g ? 1.0 : 0.4;
     real                   gbps = s25g ? 25.0 : 10.0;
     real                   frame_ns = real'(exp_len + 20) * 8.0 / gbps;
     real                   win_ns = N_EXP * frame_ns;
@@ -296,7 +333,6 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
     real                   lo_ns;
     real                   hi_ns;
     real                   off_ns;
-    real                   disc_ns;
     int                    n1;
     int                    rest;
     longint                c0;
@@ -304,14 +340,18 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
     realtime               t_up;
     vg_frame               p1;
     vg_frame               p2;
-    longint                r_abort_edge;
-    longint                r_eof_edge;
-    realtime               r_abort_t;
-    realtime               r_eof_t;
+    longint                r_load_edge;
+    realtime               r_load_t;
+    bit                    r_abort;
+    bit                    r_done;
+    bit                    r_ready;
+    bit                    r_eof_taken;
     int                    r_words;
-    int                    r_ready;
-    int                    r_col;
-    int                    r_gaps;
+    int                    r_stale;
+    int                    r_stale_x;
+    longint                r_sof_edge;
+    longint                r_eof_edge;
+    int                    r_pace;
     int                    st;
     p1 = mk_ts_frame(pre_cls, PRE_LEN);
     env.tx_drv.req.put(p1);
@@ -329,9 +369,8 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
     end
     n1 = env.mpkt.asm_q.size();
     rest = words_of(PRE_LEN - 4) - n1 / 8 - 1;
-    disc_ns = real'(rest) / r * 2.56;
     lo_ns = 50.0;
-    hi_ns = win_ns - detect_ns - frame_ns - disc_ns - 300.0;
+    hi_ns = win_ns - detect_ns - frame_ns - 300.0;
     if (hi_ns > 8000.0) hi_ns = 8000.0;
     if (hi_ns < lo_ns) hi_ns = lo_ns;
     off_ns = lo_ns + (hi_ns - lo_ns) * (real'(k) + real'($urandom_range(999)) / 1000.0) /
@@ -368,7 +407,7 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
     sb.abort_ok = 1'b0;
     check_no_cut(tag, t_fail);
     if (sb.exp_q[pre_cls].size() != 0)
-      fail($sformatf("%s: %0d preemptable frame(s) not on the line after the round (the next preemptable frame after the discard)",
+      fail($sformatf("%s: %0d preemptable frame(s) not on the line after the round (the next preemptable frame after the end)",
                      tag, sb.exp_q[pre_cls].size()));
     if (sb.n_aborted != ab0 + 1) begin
       fail($sformatf("%s: %0d frame(s) ended on the line with the aborting word, expected 1", tag,
@@ -381,54 +420,62 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
         fail($sformatf("%s: the ending continuation carried %0d octets on the line, expected one word (at most 8)",
                        tag, d));
     end
-    // The discard.
+    check_buffer_idle(tag);
+    check_irq(tag);
+    // The end of the frame, from the probe.
     if (probe_vif.done_q.size() != rec0 + 1) begin
-      fail($sformatf("%s: %0d discard records (aborting word to the context's eof), expected 1",
-                     tag, probe_vif.done_q.size() - rec0));
+      if (probe_vif.open && probe_vif.done_q.size() == rec0)
+        fail($sformatf("%s: the aborting word was loaded at %0t, but the next preemptable frame's eof word was never taken (%0s)",
+                       tag, probe_vif.cur.load_t, (probe_vif.cur.sof_edge < 0) ?
+                       "no sof presented after it" : "its sof presented"));
+      else
+        fail($sformatf("%s: %0d records of an aborting word loaded, expected 1", tag,
+                       probe_vif.done_q.size() - rec0));
       return;
     end
-    r_abort_edge = probe_vif.done_q[rec0].abort_edge;
-    r_eof_edge = probe_vif.done_q[rec0].eof_edge;
-    r_abort_t = probe_vif.done_q[rec0].abort_t;
-    r_eof_t = probe_vif.done_q[rec0].eof_t;
+    r_load_edge = probe_vif.done_q[rec0].load_edge;
+    r_load_t = probe_vif.done_q[rec0].load_t;
+    r_abort = probe_vif.done_q[rec0].abort;
+    r_done = probe_vif.done_q[rec0].done;
+    r_ready = probe_vif.done_q[rec0].ready;
+    r_eof_taken = probe_vif.done_q[rec0].eof_taken;
     r_words = probe_vif.done_q[rec0].words;
-    r_ready = probe_vif.done_q[rec0].ready_cycles;
-    r_col = probe_vif.done_q[rec0].col_cycles;
-    r_gaps = probe_vif.done_q[rec0].gaps;
+    r_stale = probe_vif.done_q[rec0].stale_cycles;
+    r_stale_x = probe_vif.done_q[rec0].stale_xfers;
+    r_sof_edge = probe_vif.done_q[rec0].sof_edge;
+    r_eof_edge = probe_vif.done_q[rec0].eof_edge;
+    r_pace = probe_vif.done_q[rec0].pace_max;
+    n_rec++;
     begin
-      longint cyc = r_eof_edge - r_abort_edge;
-      real    e_cyc = real'(rest) / r;
-      real    tol = 10.0 / r;
-      real    ratio = real'(cyc) / e_cyc;
-      int     after = 0;
+      int sent_w = (n1 + 7) / 8 + 1;  // first fragment and the aborting word
+      int after = 0;
       for (int i = exp0; i < env.mpkt.exp_start_t.size(); i++)
-        if (env.mpkt.exp_start_t[i] > r_eof_t + 200ns) after++;
-      $display("INFO  %s: discard: %0d cycles from the aborting word (%0t) to the context's eof transfer, expected %0.1f +- %0.1f (rest %0d words at %0.1f words per cycle); %0d words taken, %0d cycles with ptx_col_en, %0d with txfr_ready, %0d cycles without a context word; %0d express frames started after it",
-               name, cyc, r_abort_t, e_cyc, tol, rest, r, r_words, r_col, r_ready, r_gaps, after);
-      if (r_words > rest || r_words < rest - 8)
-        fail($sformatf("%s: %0d words taken from the preemptable context after the aborting word, the frame has %0d after it (the merge may be at most 8 ahead)",
-                       tag, r_words, rest));
-      if (r_gaps != 0)
-        fail($sformatf("%s: %0d cycles without a word from the preemptable context during the discard",
-                       tag, r_gaps));
-      if (r_words > r_col + 8)
-        fail($sformatf("%s: the merge took %0d words during the discard, %0d cycles with ptx_col_en high: more than 8 ahead of the line's pace",
-                       tag, r_words, r_col));
-      if (r_words < r_col - 3)
-        fail($sformatf("%s: the merge took %0d words during the discard, %0d cycles with ptx_col_en high: more than 3 behind one word per column enable",
-                       tag, r_words, r_col));
-      if (after == 0)
-        fail($sformatf("%s: no express frame on the line after the discard: the round did not run the discard beside express frames (the test's failure offset)",
+        if (env.mpkt.exp_start_t[i] > r_load_t) after++;
+      $display("INFO  %s: aborting word loaded at %0t: txmm_pre_abort %0b, txmm_pre_done %0b, txmm_pre_ready %0b, eof taken before %0b; %0d words of the frame taken (first fragment and aborting word %0d); %0d cycles presenting a word of the ended frame after it; next sof %0d cycles, its eof %0d cycles after it; pace excess at most %0d; %0d express frames started after it",
+               name, r_load_t, r_abort, r_done, r_ready, r_eof_taken, r_words, sent_w, r_stale,
+               r_sof_edge - r_load_edge, r_eof_edge - r_load_edge, r_pace, after);
+      if (r_eof_taken)
+        fail($sformatf("%s: the ended frame's eof word was taken before the aborting word (%0d words taken)",
+                       tag, r_words));
+      if (!r_abort)
+        fail($sformatf("%s: no txmm_pre_abort in the cycle after the aborting word was loaded (its eof word not taken)",
                        tag));
-      if (real'(cyc) < e_cyc - tol || real'(cyc) > e_cyc + tol)
-        fail($sformatf("%s: the discard took %0d cycles, expected %0.1f +- %0.1f at the line's pace",
-                       tag, cyc, e_cyc, tol));
-      if (cyc > disc_cyc_max) disc_cyc_max = cyc;
-      if (cyc < disc_cyc_min) disc_cyc_min = cyc;
-      if (ratio > ratio_max) ratio_max = ratio;
-      if (ratio < ratio_min) ratio_min = ratio;
-      if (rest > rest_max) rest_max = rest;
-      n_disc++;
+      if (!r_done) fail($sformatf("%s: no txmm_pre_done with the aborting word", tag));
+      if (r_ready) fail($sformatf("%s: txmm_pre_ready high in the cycle of the abort", tag));
+      if (r_words < sent_w || r_words > sent_w + 2)
+        fail($sformatf("%s: %0d words of the ended frame taken from the context, expected the first fragment and the aborting word (%0d) and at most the two words left in the lane",
+                       tag, r_words, sent_w));
+      if (r_stale != 0)
+        fail($sformatf("%s: the context presented a word of the ended frame in %0d cycles after the abort (%0d of them taken)",
+                       tag, r_stale, r_stale_x));
+      if (r_pace > 3)
+        fail($sformatf("%s: the merge took words from the preemptable context %0d ahead of the txfr_ready cycles around the end (at most 3)",
+                       tag, r_pace));
+      if (after == 0)
+        fail($sformatf("%s: no express frame started on the line after the aborting word: the round did not end the frame beside express frames (the test's failure offset)",
+                       tag));
+      if (r_words - sent_w > lane_max) lane_max = r_words - sent_w;
+      if (r_sof_edge - r_load_edge > next_sof_max) next_sof_max = r_sof_edge - r_load_edge;
     end
   endtask
 
@@ -448,6 +495,11 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
     for (int c = 0; c < env.num_classes; c++)
       stat_expect(stat_cls(STAT_TX_CLASS0, c), tx_cls[c], $sformatf("TX_CLASS_FRAMES %0d", c));
     stat_expect(STAT_TX_CT_UNDERRUNS, 0, "TX_CT_UNDERRUNS");
+    stat_expect(STAT_TX_ABORT_DROPS, 0, "TX_ABORT_DROPS");
+    stat_expect(STAT_TX_OVERSIZE_DROPS, 0, "TX_OVERSIZE_DROPS");
+    stat_expect(STAT_TX_LIMIT_DROPS, 0, "TX_LIMIT_DROPS");
+    stat_expect(STAT_TX_CT_TRUNC, 0, "TX_CT_TRUNC");
+    stat_expect(STAT_TX_TAIL_DROPS, 0, "TX_TAIL_DROPS");
     stat_expect(STAT_TS_CPL_DROPS, 0, "TS_CPL_DROPS");
     stat_expect(STAT_RX_FRAMES_OK, env.sb_rx.n_matched, "RX_FRAMES_OK (frames at the host RX)");
     for (int c = 0; c < env.num_classes; c++) begin
@@ -487,7 +539,6 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
       ptp.run();
       tap_pump();
       order_pump();
-      disc_watch();
     join_none
     env.sb_line.prio_check = 1'b0;
     env.sb_line.keep_seen = 1'b1;
@@ -496,6 +547,12 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
     env.rx_slv.ready_pct = 100;
     env.reg_write(16'h3000, 32'h0);  // RA_CTRL.FAULT_REACT 0
     set_ptp_time();
+    begin
+      bit [31:0] v;
+      env.reg_read(16'h400c, v);  // TXQ_PAGE_INFO [31:16] pages
+      n_pages = int'(v[31:16]);
+    end
+    check_buffer_idle("after the bring-up");
     vtx0 = env.mpkt.n_verify;
     rtx0 = env.mpkt.n_respond;
     verify_loopback(map, 0);
@@ -528,26 +585,34 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
         env.sb_rx.exp_q[c].delete();
       end
     end
-    begin
-      string hs = "";
-      foreach (host_in_disc[i]) hs = {hs, $sformatf(" %0d", host_in_disc[i])};
-      $display("INFO  %s: host TX frames completed during each discard:%s", name, hs);
-    end
-    $display("INFO  %s: %0d rounds, %0d frames ended on the line, %0d discards measured, %0d verifications succeeded, %0d aborting words seen by the probe",
-             name, 3 * rounds, sb.n_aborted, n_disc, n_ok, probe_vif.n_abort_words);
-    vg_report::metric("preempt_link_disc_cycles_max", real'(disc_cyc_max), "core_cycles");
-    vg_report::metric("preempt_link_disc_cycles_min", (n_disc > 0) ? real'(disc_cyc_min) : 0.0,
-                      "core_cycles");
-    vg_report::metric("preempt_link_disc_ratio_max", ratio_max, "measured_over_expected");
-    vg_report::metric("preempt_link_disc_ratio_min", (n_disc > 0) ? ratio_min : 0.0,
-                      "measured_over_expected");
-    vg_report::metric("preempt_link_disc_rest_words_max", real'(rest_max), "words");
+    $display("INFO  %s: %0d rounds, %0d frames ended on the line, %0d aborting words, %0d txmm_pre_abort pulses (%0d outside an aborting word's cycle), %0d txmm_pre_drop, %0d verifications succeeded; pace excess on the preemptable context at most %0d",
+             name, 3 * rounds, sb.n_aborted, probe_vif.n_abort_words, probe_vif.n_abort_pulses,
+             probe_vif.n_abort_stray, probe_vif.n_drop, n_ok, probe_vif.pace_max_all);
     vg_report::metric("preempt_link_disc_ended", real'(sb.n_aborted), "frames");
-    if (n_disc != 3 * rounds)
-      fail($sformatf("%0d discards measured, expected %0d", n_disc, 3 * rounds));
+    vg_report::metric("preempt_link_disc_abort_pulses", real'(probe_vif.n_abort_pulses),
+                      "pulses");
+    vg_report::metric("preempt_link_disc_lane_words_max", real'(lane_max), "words");
+    vg_report::metric("preempt_link_disc_pace_max", real'(probe_vif.pace_max_all), "words");
+    vg_report::metric("preempt_link_disc_next_sof_cycles_max", real'(next_sof_max),
+                      "core_cycles");
+    if (n_rec != 3 * rounds)
+      fail($sformatf("%0d ends of a frame recorded, expected %0d", n_rec, 3 * rounds));
     if (probe_vif.n_abort_words != sb.n_aborted)
-      fail($sformatf("%0d aborting words at the framer, %0d frames ended on the line",
+      fail($sformatf("%0d aborting words loaded by the merge, %0d frames ended on the line",
                      probe_vif.n_abort_words, sb.n_aborted));
+    if (probe_vif.n_abort_pulses != sb.n_aborted)
+      fail($sformatf("%0d txmm_pre_abort pulses, %0d frames ended on the line (eof word not taken)",
+                     probe_vif.n_abort_pulses, sb.n_aborted));
+    if (probe_vif.n_abort_stray != 0)
+      fail($sformatf("%0d txmm_pre_abort pulses outside the cycle of a just-loaded aborting word",
+                     probe_vif.n_abort_stray));
+    if (probe_vif.n_drop != 0)
+      fail($sformatf("%0d txmm_pre_drop pulses (no underrun expected)", probe_vif.n_drop));
+    if (probe_vif.pace_max_all > 3)
+      fail($sformatf("the merge took words from the preemptable context %0d ahead of the txfr_ready cycles (at most 3)",
+                     probe_vif.pace_max_all));
+    check_buffer_idle("at the end");
+    check_irq("at the end");
     stat_expect(STAT_MM_LINK_ABORT, sb.n_aborted, "MM_LINK_ABORT (frames ended with /E/ on the line)");
     stat_expect(STAT_MM_FRAG_TX, env.mpkt.n_fragments, "MM_FRAG_TX (continuations)");
     stat_expect(STAT_MM_VERIFY_TX, env.mpkt.n_verify - vtx0, "MM_VERIFY_TX");
