@@ -991,7 +991,7 @@ Checkers common to these tests:
        counts it from the end of that block, TX framer page, "Slot scheduler and line rate").
      - none
      - ``preempt_link_reverify_cycles_max`` (printed), ``preempt_link_aborted`` (frames)
-   * - discard of a frame ended at a link failure
+   * - end of a frame at a link failure, its rest discarded by the read context
      - ``sensor_preempt_link_disc_10g`` (sensor port), ``preempt_link_disc_10g``,
        ``preempt_link_disc_25g`` (gateway), seeds 1, 2 and 3
      - Loopback, ``MERGE_EN`` with verification SUCCEEDED, ``TSEL_PMAC_MAP`` with one class
@@ -1006,60 +1006,62 @@ Checkers common to these tests:
        also cost block lock); both with 200-octet express frames; phase C: the same failures
        with 1514-octet express frames (on the sensor port the cut falls at about 970 octets).
        Three rounds per phase (``+ROUNDS=``). Checks: every bound checker, among them the
-       read-context stream checker's no-gap rule on ``txq_pre`` and the merge-control
-       checker's done and grant accounting; the frame cut and ended on the line by a
-       continuation of at most one word with /E/, never delivered; no cut from the failure
-       to the first respond mPacket after the link's return; every other frame on the TX line
-       and at the host RX intact (zlib FCS), the next preemptable frame after the discard
-       included; frames missing at the host RX at most those on the line during the
-       failures. The discard, from a probe bound into ``vg_tsn_mac``
-       (``dv/tests/preempt/vg_pre_disc_if.sv``), from the framer's take of the aborting word
-       to the context's eof transfer: the words taken from the preemptable context equal the
-       frame's R words after the aborting word less at most 8; no cycle without a context
-       word; the words taken at most 8 more and at most 3 fewer than the cycles with
-       ``ptx_col_en`` high (the interface page's pace over a run with a discard; the merge
-       page's one word per column enable, with the lane buffer's two words and the output
-       register's one); the cycles within 10 / r of R / r, r the column-enable rate (0.4 per
-       cycle at 10G, 1 at 25G; the tolerance: the 8 words the merge may be ahead and 2 for the
-       column-enable cadence over the window); an express frame still on the line after the
-       discard (both contexts read at the line's rate at once).
+       read-context stream checker on ``txq_pre`` (no-gap rule, ``txmm_pre_abort`` rules) and
+       the merge-control checker (pace, done and grant accounting); the frame cut and ended on
+       the line by a continuation of at most one word with /E/, never delivered; no cut from
+       the failure to the first respond mPacket after the link's return; every other frame on
+       the TX line and at the host RX intact (zlib FCS), the next preemptable frame after the
+       end included; frames missing at the host RX at most those on the line during the
+       failures. The end, from a probe bound into ``vg_tsn_mac``
+       (``dv/tests/preempt/vg_pre_disc_if.sv``), in the first cycle of the aborting word in
+       the merge's output register (the frame's eof word not taken before it):
+       ``txmm_pre_abort`` and ``txmm_pre_done`` in that cycle, ``txmm_pre_ready`` low in it;
+       the words of the frame taken from the context at least the first fragment's and the
+       aborting word and at most two more (the lane's words); after it no word of the ended
+       frame presented on ``txq_pre`` (valid only with sof until the next frame) and the next
+       frame read to its eof; one ``txmm_pre_abort`` per frame ended, none outside an aborting
+       word's cycle, no ``txmm_pre_drop``; the interface page's pace (at most three words more
+       than cycles with ``txfr_ready`` high, restarting at a drop, return or abort) over each
+       end's window and the whole run; an express frame started on the line after the
+       aborting word. After each round and at the end: ``TXQ_FREE`` back to all pages
+       (``TXQ_PAGE_INFO``), every ``TXQ_FILL`` 0, ``TXQ_TX_SPACE`` set for every class;
+       ``IRQ_CAUSE`` ``TX_CT_UNDERRUN`` and ``TX_DROP`` clear.
        ``MM_LINK_ABORT`` equal to the frames ended, ``MM_FRAG_TX``, ``MM_VERIFY_TX``,
-       ``MM_RESPOND_TX``, ``MM_VERIFY_OK``, ``MM_VERIFY_FAIL`` 0, ``TX_CT_UNDERRUNS`` 0,
-       ``TS_CPL_DROPS`` 0; TX frame, octet, OK, error, unicast, size-bin and class counters
-       from the frames on the line (an ended frame as its fragments and the aborting word);
-       ``RX_FRAMES_OK`` and the per-class stored frames equal to the frames at the host RX, no
-       RX tail drop; one timestamp completion per frame in the order the frames ended on the
-       line (ID, VALID, ABORTED for the ended frame only, the two-step time within one core
-       cycle of the PTP time of its /S/ block at the PMA interface). Not checked: the RX
-       error counters of the frames cut by the failures (where the lock loss cuts a frame is
-       not modelled); the host keeps writing during the discard on the sensor port (its 4 KB
-       buffer holds it back), on the gateway it may have finished (printed per discard).
-       With the RTL of ``bbb8968`` (the merge discarding at one word per cycle),
-       ``VG_COVERAGE=0``: ``make test-sensor_preempt_link_disc_10g`` 0 passed, 3 failed:
-       ``a_no_gap_known_len`` (``vg_if_txq_ctx_sva`` on ``txq_pre``, "gap inside a frame of
-       known length") stopped each run in phase A round 0, 97 ns (seed 2), 177 ns (seed 3)
-       and 289 ns (seed 1) after the framer took the aborting word. Runs of that build with
-       the stop lifted (``+verilator+error+limit+100000``, diagnostics, not make targets),
-       seeds 1 to 3: all nine rounds ended their frame (``MM_LINK_ABORT`` 9), every discard
-       took about one word per cycle (55 to 170 cycles for rests of 68 to 173 words, expected
-       170 to 432.5), every phase A and B round had 1 to 7 cycles without a context word, and
-       one phase C round of seeds 1 and 2; no other check failed.
-       ``make test-preempt_link_disc_10g`` 0 passed, 3 failed: no gap on the gateway's
-       32-octet lines, every discard 117 to 172 cycles with 47 to 69 column enables (the pace
-       and time checks). ``make test-preempt_link_disc_25g`` 3 passed, 0 failed: at 25G
-       ``ptx_col_en`` is high in every cycle of the discard, so one word per cycle is the
-       line's pace there and this target does not tell that RTL from the mend.
-       On the merge of ``75b0dca`` (the discard paced by ``ptx_col_en``), ``VG_COVERAGE=0``:
+       ``MM_RESPOND_TX``, ``MM_VERIFY_OK``, ``MM_VERIFY_FAIL`` 0, ``TX_CT_UNDERRUNS``,
+       ``TX_ABORT_DROPS``, ``TX_OVERSIZE_DROPS``, ``TX_LIMIT_DROPS``, ``TX_CT_TRUNC``,
+       ``TX_TAIL_DROPS`` and ``TS_CPL_DROPS`` 0; TX frame, octet, OK, error, unicast, size-bin
+       and class counters from the frames on the line (an ended frame as its fragments and the
+       aborting word); ``RX_FRAMES_OK`` and the per-class stored frames equal to the frames at
+       the host RX, no RX tail drop; one timestamp completion per frame in the order the
+       frames ended on the line (ID, VALID, ABORTED for the ended frame only, the two-step
+       time within one core cycle of the PTP time of its /S/ block at the PMA interface). Not
+       checked: the RX error counters of the frames cut by the failures (where the lock loss
+       cuts a frame is not modelled); the case of an ended frame whose eof word is already in
+       the lane (no pulse then) does not occur in this sequence (1514-octet frames, first
+       fragments of at most about 1000 octets).
+       With the RTL of ``bbb8968`` (the merge reading the rest at one word per cycle; that RTL
+       has no ``txmm_pre_abort``, so for the run the three bind connections of it, in
+       ``dv/sva/if/if_bind.sv``, ``dv/sva/if/mm_bind.sv`` and
+       ``dv/tests/preempt/vg_pre_disc_bind.sv``, were tied to 0 in the work tree, then
+       restored), ``VG_COVERAGE=0``: ``make test-sensor_preempt_link_disc_10g`` 0 passed, 3
+       failed, each stopped in phase A round 0 by ``a_pre_pace`` (``vg_if_mmctl_sva``, "pre
+       words 4 ahead of txfr_ready"). Runs of that build with the stop lifted
+       (``+verilator+error+limit+100000``, diagnostics, not make targets), seeds 1 to 3:
+       ``a_no_gap_known_len`` on ``txq_pre`` ("gap inside a frame of known length") 15, 18
+       and 23 times; in every round no ``txmm_pre_abort``, no ``txmm_pre_done`` with the
+       aborting word, ``txmm_pre_ready`` high, 66 to 171 cycles presenting words of the ended
+       frame, pace excess 46 to 117; nothing else failed.
+       On the RTL of ``023f140`` (``txmm_pre_abort``), ``VG_COVERAGE=0``:
        ``make test-sensor_preempt_link_disc_10g``, ``make test-preempt_link_disc_10g`` and
-       ``make test-preempt_link_disc_25g`` 3 passed, 0 failed each; no cycle without a context
-       word; the words taken equal the cycles with ``ptx_col_en`` in every round, 5 to 6 (10G)
-       or 4 to 5 (25G) fewer than R; discards of 155 to 419 cycles (sensor port), 306 to 439
-       (gateway at 10G) and 33 to 166 (gateway at 25G), 0.868 to 0.976 of R / r.
+       ``make test-preempt_link_disc_25g`` 3 passed, 0 failed each: 9 frames ended and 9
+       pulses per seed, in every round one lane word of the frame taken beyond the first
+       fragment and the aborting word, no word of it presented after the pulse, pace excess at
+       most 2 in the ends' windows and 3 over the run.
      - none
-     - ``preempt_link_disc_cycles_max`` and ``_min`` (core cycles),
-       ``preempt_link_disc_ratio_max`` and ``_min`` (measured over R / r; checked per round
-       against the tolerance above), ``preempt_link_disc_rest_words_max``,
-       ``preempt_link_disc_ended`` (frames)
+     - ``preempt_link_disc_ended`` (frames), ``preempt_link_disc_abort_pulses``,
+       ``preempt_link_disc_lane_words_max`` (words beyond the first fragment and the aborting
+       word), ``preempt_link_disc_pace_max`` (words), ``preempt_link_disc_next_sof_cycles_max``
+       (core cycles from the aborting word to the next preemptable frame's first word)
    * - line rate with preemption
      - ``preempt_linerate_25g`` (seed 1)
      - Gateway at 25G, loopback, classes 0 to 3 preemptable, 4 to 7 express, ``MERGE_EN`` with
