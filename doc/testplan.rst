@@ -1017,7 +1017,7 @@ Checkers common to these tests:
        the merge's output register (the frame's eof word not taken before it):
        ``txmm_pre_abort`` and ``txmm_pre_done`` in that cycle, ``txmm_pre_ready`` low in it;
        the words of the frame taken from the context at least the first fragment's and the
-       aborting word and at most two more (the lane's words); after it no word of the ended
+       aborting word and at most one more (the word left in the lane); after it no word of the ended
        frame presented on ``txq_pre`` (valid only with sof until the next frame) and the next
        frame read to its eof; one ``txmm_pre_abort`` per frame ended, none outside an aborting
        word's cycle, no ``txmm_pre_drop``; the interface page's pace (at most three words more
@@ -1051,7 +1051,8 @@ Checkers common to these tests:
        and 23 times; in every round no ``txmm_pre_abort``, no ``txmm_pre_done`` with the
        aborting word, ``txmm_pre_ready`` high, 66 to 171 cycles presenting words of the ended
        frame, pace excess 46 to 117; nothing else failed.
-       On the RTL of ``023f140`` (``txmm_pre_abort``), ``VG_COVERAGE=0``:
+       On the RTL of ``655d32d`` (``txmm_pre_abort``; an empty lane takes one word while an
+       end is pending), ``VG_COVERAGE=0``:
        ``make test-sensor_preempt_link_disc_10g``, ``make test-preempt_link_disc_10g`` and
        ``make test-preempt_link_disc_25g`` 3 passed, 0 failed each: 9 frames ended and 9
        pulses per seed, in every round one lane word of the frame taken beyond the first

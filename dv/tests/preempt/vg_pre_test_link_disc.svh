@@ -46,7 +46,7 @@
 //   not taken before it (the frame is 1514 octets, the first fragment at most about 1000), so
 //   txmm_pre_abort and txmm_pre_done in that cycle and txmm_pre_ready low in it; the words of
 //   the frame taken from the context before it at least the first fragment's words and the
-//   aborting word and at most two more (the words left in the lane); after that cycle no word
+//   aborting word and at most one more (the word left in the lane); after that cycle no word
 //   of the ended frame presented on txq_pre (txq_pre_valid only with txq_pre_sof until the next
 //   frame's sof), and the next frame's eof word taken (that frame read to its end); one
 //   txmm_pre_abort per frame ended, none outside the cycle of an aborting word, no
@@ -462,8 +462,8 @@ class vg_pre_test_link_disc extends vg_pre_test_base;
                        tag));
       if (!r_done) fail($sformatf("%s: no txmm_pre_done with the aborting word", tag));
       if (r_ready) fail($sformatf("%s: txmm_pre_ready high in the cycle of the abort", tag));
-      if (r_words < sent_w || r_words > sent_w + 2)
-        fail($sformatf("%s: %0d words of the ended frame taken from the context, expected the first fragment and the aborting word (%0d) and at most the two words left in the lane",
+      if (r_words < sent_w || r_words > sent_w + 1)
+        fail($sformatf("%s: %0d words of the ended frame taken from the context, expected the first fragment and the aborting word (%0d) and at most the one word left in the lane",
                        tag, r_words, sent_w));
       if (r_stale != 0)
         fail($sformatf("%s: the context presented a word of the ended frame in %0d cycles after the abort (%0d of them taken)",
