@@ -1049,8 +1049,9 @@ Checkers common to these tests:
        (``+verilator+error+limit+100000``, diagnostics, not make targets), seeds 1 to 3:
        ``a_no_gap_known_len`` on ``txq_pre`` ("gap inside a frame of known length") 15, 18
        and 23 times; in every round no ``txmm_pre_abort``, no ``txmm_pre_done`` with the
-       aborting word, ``txmm_pre_ready`` high, 66 to 171 cycles presenting words of the ended
-       frame, pace excess 46 to 117; nothing else failed.
+       aborting word, ``txmm_pre_ready`` high, two lane words taken beyond the aborting word,
+       66 to 171 cycles presenting words of the ended frame, pace excess 46 to 117; nothing
+       else failed.
        On the RTL of ``655d32d`` (``txmm_pre_abort``; an empty lane takes one word while an
        end is pending), ``VG_COVERAGE=0``:
        ``make test-sensor_preempt_link_disc_10g``, ``make test-preempt_link_disc_10g`` and
