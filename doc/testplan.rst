@@ -1057,6 +1057,79 @@ Checkers common to these tests:
      - ``preempt_link_rand_failures``, ``preempt_link_rand_aborted``,
        ``preempt_link_rand_suspended_at_seen``, ``preempt_link_rand_successors`` (frames, no
        target), ``preempt_link_rand_reverify_cycles_max`` (printed)
+   * - end of a frame at a link failure, its rest discarded by the read context
+     - ``sensor_preempt_link_disc_10g`` (sensor port), ``preempt_link_disc_10g``,
+       ``preempt_link_disc_25g`` (gateway), seeds 1, 2 and 3
+     - Loopback, ``MERGE_EN`` with verification SUCCEEDED, ``TSEL_PMAC_MAP`` with one class
+       preemptable and the others express (sensor port: class 0 and class 1; gateway: a pair
+       drawn per seed), ``RA_CTRL.FAULT_REACT`` 0, the PTP clock set. Each round: a
+       1514-octet preemptable frame, right behind it 24 express frames, then one more
+       1514-octet preemptable frame, all with a two-step timestamp request, from the host at
+       its full rate. The first express frame cuts the first frame; at an offset inside the
+       time the express frames keep the line (stratified over the rounds) the link fails.
+       Phase A: ``pma_rx_signal_detect`` low for 800 ns; phase B: the SerDes's link-partner
+       encoder sends local-fault or remote-fault ordered sets for 2.5 us (the stream switches
+       also cost block lock); both with 200-octet express frames; phase C: the same failures
+       with 1514-octet express frames (on the sensor port the cut falls at about 970 octets).
+       Three rounds per phase (``+ROUNDS=``). Checks: every bound checker, among them the
+       read-context stream checker on ``txq_pre`` (no-gap rule, ``txmm_pre_abort`` rules) and
+       the merge-control checker (pace, done and grant accounting); the frame cut and ended on
+       the line by a continuation of at most one word with /E/, never delivered; no cut from
+       the failure to the first respond mPacket after the link's return; every other frame on
+       the TX line and at the host RX intact (zlib FCS), the next preemptable frame after the
+       end included; frames missing at the host RX at most those on the line during the
+       failures. The end, from a probe bound into ``vg_tsn_mac``
+       (``dv/tests/preempt/vg_pre_disc_if.sv``), in the first cycle of the aborting word in
+       the merge's output register (the frame's eof word not taken before it):
+       ``txmm_pre_abort`` and ``txmm_pre_done`` in that cycle, ``txmm_pre_ready`` low in it;
+       the words of the frame taken from the context at least the first fragment's and the
+       aborting word and at most one more (the word left in the lane); after it no word of the ended
+       frame presented on ``txq_pre`` (valid only with sof until the next frame) and the next
+       frame read to its eof; one ``txmm_pre_abort`` per frame ended, none outside an aborting
+       word's cycle, no ``txmm_pre_drop``; the interface page's pace (at most three words more
+       than cycles with ``txfr_ready`` high, restarting at a drop, return or abort) over each
+       end's window and the whole run; an express frame started on the line after the
+       aborting word. After each round and at the end: ``TXQ_FREE`` back to all pages
+       (``TXQ_PAGE_INFO``), every ``TXQ_FILL`` 0, ``TXQ_TX_SPACE`` set for every class;
+       ``IRQ_CAUSE`` ``TX_CT_UNDERRUN`` and ``TX_DROP`` clear.
+       ``MM_LINK_ABORT`` equal to the frames ended, ``MM_FRAG_TX``, ``MM_VERIFY_TX``,
+       ``MM_RESPOND_TX``, ``MM_VERIFY_OK``, ``MM_VERIFY_FAIL`` 0, ``TX_CT_UNDERRUNS``,
+       ``TX_ABORT_DROPS``, ``TX_OVERSIZE_DROPS``, ``TX_LIMIT_DROPS``, ``TX_CT_TRUNC``,
+       ``TX_TAIL_DROPS`` and ``TS_CPL_DROPS`` 0; TX frame, octet, OK, error, unicast, size-bin
+       and class counters from the frames on the line (an ended frame as its fragments and the
+       aborting word); ``RX_FRAMES_OK`` and the per-class stored frames equal to the frames at
+       the host RX, no RX tail drop; one timestamp completion per frame in the order the
+       frames ended on the line (ID, VALID, ABORTED for the ended frame only, the two-step
+       time within one core cycle of the PTP time of its /S/ block at the PMA interface). Not
+       checked: the RX error counters of the frames cut by the failures (where the lock loss
+       cuts a frame is not modelled); the case of an ended frame whose eof word is already in
+       the lane (no pulse then) does not occur in this sequence (1514-octet frames, first
+       fragments of at most about 1000 octets).
+       With the RTL of ``bbb8968`` (the merge reading the rest at one word per cycle; that RTL
+       has no ``txmm_pre_abort``, so for the run the three bind connections of it, in
+       ``dv/sva/if/if_bind.sv``, ``dv/sva/if/mm_bind.sv`` and
+       ``dv/tests/preempt/vg_pre_disc_bind.sv``, were tied to 0 in the work tree, then
+       restored), ``VG_COVERAGE=0``: ``make test-sensor_preempt_link_disc_10g`` 0 passed, 3
+       failed, each stopped in phase A round 0 by ``a_pre_pace`` (``vg_if_mmctl_sva``, "pre
+       words 4 ahead of txfr_ready"). Runs of that build with the stop lifted
+       (``+verilator+error+limit+100000``, diagnostics, not make targets), seeds 1 to 3:
+       ``a_no_gap_known_len`` on ``txq_pre`` ("gap inside a frame of known length") 15, 18
+       and 23 times; in every round no ``txmm_pre_abort``, no ``txmm_pre_done`` with the
+       aborting word, ``txmm_pre_ready`` high, two lane words taken beyond the aborting word,
+       66 to 171 cycles presenting words of the ended frame, pace excess 46 to 117; nothing
+       else failed.
+       On the RTL of ``655d32d`` (``txmm_pre_abort``; an empty lane takes one word while an
+       end is pending), ``VG_COVERAGE=0``:
+       ``make test-sensor_preempt_link_disc_10g``, ``make test-preempt_link_disc_10g`` and
+       ``make test-preempt_link_disc_25g`` 3 passed, 0 failed each: 9 frames ended and 9
+       pulses per seed, in every round one lane word of the frame taken beyond the first
+       fragment and the aborting word, no word of it presented after the pulse, pace excess at
+       most 2 in the ends' windows and 3 over the run.
+     - none
+     - ``preempt_link_disc_ended`` (frames), ``preempt_link_disc_abort_pulses``,
+       ``preempt_link_disc_lane_words_max`` (words beyond the first fragment and the aborting
+       word), ``preempt_link_disc_pace_max`` (words), ``preempt_link_disc_next_sof_cycles_max``
+       (core cycles from the aborting word to the next preemptable frame's first word)
    * - line rate with preemption
      - ``preempt_linerate_25g`` (seed 1)
      - Gateway at 25G, loopback, classes 0 to 3 preemptable, 4 to 7 express, ``MERGE_EN`` with
