@@ -218,6 +218,7 @@ CFG=sensor` runs on the RTL of commit a043eed.
 | Express frame behind a verify or respond mPacket, swept over its start | verify max 32.58, respond max 35.59 core cycles; 18 and 6 steps waited behind the started mPacket (seed 1; `.ci/run` of 2dc065c) | 40 plus one verify mPacket with its gap (50.875) | `make test-preempt_vr_wait_25g` |
 | TX line with preemption running (1200 frames, a third express, 218 cut) | `preempt_linerate_util` 1.00000 (fragment overheads and 12-octet IPG counted as used), no gap over 15 octets (seed 1; `.ci/run` of 2dc065c) | at least 0.999 | `make test-preempt_linerate_25g` |
 | Verification restart on a link failure (lock loss, hi_ber, remote fault) and on `MERGE_EN` / `VERIFY_DIS` toggles, under preemption traffic | SUCCEEDED again at most 1333 / 1553 (25G) and 4178 / 3525 (10G) core cycles after the link returned (seeds 1 / 2), no cut before it; 6 frames ended with /E/ per run (5 to 6 of them seen suspended by the test), equal to `MM_LINK_ABORT`; smallest gap 9 octets (`.ci/run` of 2dc065c) | restart after every failure (IEEE 802.3 Clause 99) | `make test-preempt_link_25g`, `make test-preempt_link_10g` |
+| Link-failure end of a suspended preemptable frame while express frames keep the line and the host writes (sensor port: a 1514-octet frame cut by 200-octet express frames, signal detect low 800 ns or fault ordered sets, then 1514-octet express; gateway at 10G and 25G), every bound checker on; and random failure moments and kinds (seeds 1 and 2), on the RTL of commit 655d32d | no gap in either read context; one aborting word with `txmm_pre_abort` and `txmm_pre_done` per ended frame (9 per seed), at most one more word of it taken, none presented after it; the merge at most 3 words ahead of `txfr_ready`; every buffer page back, `TX_CT_UNDERRUNS` 0 (seeds 1-3); random: 16 / 17 failures, 3 / 5 frames ended (sensor port) | no checker fires on legal input; only the ended frame lost | `make test-sensor_preempt_link_disc_10g`, `make test-preempt_link_disc_10g`, `make test-preempt_link_disc_25g`, `make test-sensor_preempt_link_rand_10g`, `make test-preempt_link_rand_25g` |
 | Pause of a preemptable class with frames granted and waiting behind express traffic, or suspended (PAUSE and PFC, gating off and on) | worst start of the paused class after the pause frame, PAUSE, gating off / on, seeds 1 and 2: 25G 3569, 3693 / 3631, 3445 bit times; 10G 3587, 3649 / 3525, 3649; sensor port 10G 3091, 3277 / 3091, 2905; PFC: no frame of the paused class started in its pause; the other preemptable class never blocked, every suspended frame resumed (`.ci/run` of 2dc065c) | 80 quanta (40,960 bit times) at 25G, 60 quanta (30,720) at 10G | `make test-fc_granted_25g`, `make test-fc_granted_10g`, `make test-fc_sensor_granted_10g` |
 | Worst reaction to a received PAUSE / PFC (latest start of a paused class after the frame's last bit, at the PMA interfaces) | PAUSE 25G 3445 bit times (seeds 1, 2), 10G 4705 (`.ci/run` on the RTL of a20155d, not rerun); PFC 25G 3632 (seeds 1-3), sensor port PFC 10G 2843 (seeds 1, 2); sensor port mixed power test with preemption 3289 (seed 1; 3159 ns before the merge looked at the pause vector); the figures other than 10G PAUSE from runs on the RTL of 3cbc70b (commit 7074a30), not of `.ci/run` | 80 quanta (40,960 bit times) at 25G, 60 quanta (30,720) at 10G | `make test-fc_rx_pause_25g`, `make test-fc_rx_pause_10g`, `make test-fc_rx_pfc_25g`, `make test-fc_sensor_rx_pfc_10g`, `make test-sensor_pwr_mix_10g` |
 | Lossless class with the integration guide's thresholds, host RX stalled | tail drops 0; fill 118 / 113 pages of 184 (gateway), 19 of 26 (sensor port) (`.ci/run` of 2dc065c) | no tail drop | `make test-fc_tx_xoff_25g`, `make test-fc_sensor_tx_xoff_10g` |
@@ -476,6 +477,21 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   (RX MAC page; `preempt_rx_link_25g` and `sensor_preempt_rx_link_10g` check it, with loss of
   block lock and hi_ber inside continuation fragments, and pass on seeds 1 and 2). Whether
   Clause 99 wants the open reassembly discarded there was not checked against the standard.
+- Link-failure end of a suspended preemptable frame: the merge sends one aborting word and
+  pulses `txmm_pre_abort`; the read context discards the rest without reading it (TX MAC merge
+  page, "Link failure"). The case where the frame's eof word is already in the merge's lane
+  (no pulse) is not reached with the frame sizes of the tests (a cut leaves at least 76
+  octets); the "ready low from the decision to the pulse" rule is checked only in the pulse's
+  cycle (the decision is internal). `sensor_preempt_link_rand_10g` tells the old read-to-eof
+  RTL from the present one only through the bound checkers (one seed of the old RTL passed
+  every test-level check). The tests' fault-ordered-set failures also lose block lock (the
+  bench sends the ordered sets by switching the SerDes model to its link-partner encoder), so
+  a failure by received faults alone is not run. With short host frames (an odd number of
+  beats, queues alternating) the TX writer takes about 0.5 to 0.55 buffer lines per cycle, not
+  the 0.32 of the host rate (reasoned, TX queue page). A probe run, not kept, on the earlier
+  read-to-eof discard (both contexts read at the line rate at once) with 16- and 44-octet host
+  frames at 25G starved the preemptable context; a single context keeps 0.45 lines per cycle
+  by the same reasoning, not measured by a make target.
 - RX classifier command FIFOs: `vg_rxcls_cmd_sva` (bound to every write context) asserts the
   page's bound and that no push finds a full FIFO; `preempt_rx_cmd_25g` and
   `sensor_preempt_rx_cmd_10g` (minimum frames and fragments of both contexts, discards, runts,
@@ -494,7 +510,10 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   host cycles), so the "reads every 12 cycles" case of TX pipe B is not reached at the top
   level; main lost no TX event there. An RX frame with several error kinds in every slot could
   reach 1.13 updates per cycle in RX pipe A (not legal traffic; a loss would be counted in
-  `STATS_OVF_COUNT`). The txq drop-record rate of 0.64 per cycle is an upper bound not
+  `STATS_OVF_COUNT`). Back-to-back runts every 4 words at 25G give 4 to 5 updates per 4
+  cycles in RX pipe A, over one per cycle with software accesses, against the page's one frame
+  per 10.5-cycle slot (reasoned, not run; whether a partner sending runts is legal input is not
+  settled). The txq drop-record rate of 0.64 per cycle is an upper bound not
   analysed further. The unit clears its counters after every datapath reset by per-counter
   init bits alone (no sweep; `STATS_STATUS.INIT_DONE`); `stats_reset_25g` and
   `sensor_stats_reset_10g` send events from the first cycles after the register reset and
@@ -650,16 +669,18 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   commit 21e6c84 (`rtl/pcs_tx`, `rtl/rxmac` and `rtl/fec` unchanged since): pcs_tx
   with its BASE-R FEC encoder signed off, rxmac not (below); pcs_rx
   with the BASE-R FEC decoder that ships (46,194 cells on the RTL of f7741da, past one run
-  here) is not. Four of the decoder's five stages, sub-unit blocks of `make pnr`, were laid
-  out and signed off (0 DRC, 0 unrouted, no negative slack or TNS, WC / BC setup and hold in
-  ps): `fec_dec_lock` on the RTL of commit 21e6c84 (`make pnr BLOCKS=fec_dec_lock
+  here) is not. The decoder's five stages, sub-unit blocks of `make pnr`, were laid out and
+  signed off (0 DRC, 0 unrouted, no negative slack or TNS, WC / BC setup and hold in ps):
+  `fec_dec_out` on the RTL of commit bbb8968 (`rtl/fec` unchanged since; `make pnr
+  BLOCKS=fec_dec_out PNR_GLS=0 NUM_CORES=2`, 2026-12-21, 137 minutes) 27,978 cells
+  synthesized (70,371 placed), +261.7 / +27.0, +690.2 / +10.3; `fec_dec_lock` on the RTL of commit 21e6c84 (`make pnr BLOCKS=fec_dec_lock
   PNR_GLS=0 NUM_CORES=2`, 2026-12-20) 258 cells +733.4 / +25.6, +938.1 / +10.6 (its report
   carries the platform's `STA-1111` library warnings, `syn/README.rst`); on commit
   6ce3933, whose files of these three stages have not changed since, `fec_dec_syn` 1,298
   cells +625.3 / +32.4, +893.1 / +12.3; `fec_dec_align` 2,237 cells +290.0 / +35.7, +744.4 /
   +13.1; `fec_dec_trap` 5,830 cells +688.7 / +23.5, +918.6 / +9.6.
-  `fec_dec_out` (27,969 cells on the RTL of f7741da) and the rest of pcs_rx (not a block: the
-  stock flow does not lay out a netlist with the decoder left out) are not laid out.
+  The rest of pcs_rx (not a block: the stock flow does not lay out a netlist with the decoder
+  left out) is not laid out.
   pcs_tx with its FEC encoder (commit 21e6c84, `make pnr BLOCKS=pcs_tx PNR_GLS=0 NUM_CORES=2`,
   2026-12-20, 81 minutes): 17,303 cells synthesized (46,998 placed with fill and taps), 0 DRC,
   0 of 17,237 nets unrouted, setup +336.3 ps (WC, `clk_core`; `clk_tx_pma` +472.2) and +748.0
