@@ -218,7 +218,7 @@ CFG=sensor` runs on the RTL of commit a043eed.
 | Express frame behind a verify or respond mPacket, swept over its start | verify max 32.58, respond max 35.59 core cycles; 18 and 6 steps waited behind the started mPacket (seed 1; `.ci/run` of 2dc065c) | 40 plus one verify mPacket with its gap (50.875) | `make test-preempt_vr_wait_25g` |
 | TX line with preemption running (1200 frames, a third express, 218 cut) | `preempt_linerate_util` 1.00000 (fragment overheads and 12-octet IPG counted as used), no gap over 15 octets (seed 1; `.ci/run` of 2dc065c) | at least 0.999 | `make test-preempt_linerate_25g` |
 | Verification restart on a link failure (lock loss, hi_ber, remote fault) and on `MERGE_EN` / `VERIFY_DIS` toggles, under preemption traffic | SUCCEEDED again at most 1333 / 1553 (25G) and 4178 / 3525 (10G) core cycles after the link returned (seeds 1 / 2), no cut before it; 6 frames ended with /E/ per run (5 to 6 of them seen suspended by the test), equal to `MM_LINK_ABORT`; smallest gap 9 octets (`.ci/run` of 2dc065c) | restart after every failure (IEEE 802.3 Clause 99) | `make test-preempt_link_25g`, `make test-preempt_link_10g` |
-| Link-failure end of a suspended preemptable frame while express frames keep the line and the host writes (sensor port: a 1514-octet frame cut by 200-octet express frames, signal detect low 800 ns or fault ordered sets, then 1514-octet express; gateway at 10G and 25G), every bound checker on; and random failure moments and kinds (seeds 1 and 2), on the RTL of commit 655d32d | no gap in either read context; one aborting word with `txmm_pre_abort` and `txmm_pre_done` per ended frame (9 per seed), at most one more word of it taken, none presented after it; the merge at most 3 words ahead of `txfr_ready`; every buffer page back, `TX_CT_UNDERRUNS` 0 (seeds 1-3); random: 16 / 17 failures, 3 / 5 frames ended (sensor port) | no checker fires on legal input; only the ended frame lost | `make test-sensor_preempt_link_disc_10g`, `make test-preempt_link_disc_10g`, `make test-preempt_link_disc_25g`, `make test-sensor_preempt_link_rand_10g`, `make test-preempt_link_rand_25g` |
+| Link-failure end of a suspended preemptable frame while express frames keep the line and the host writes (sensor port: a 1514-octet frame cut by 200-octet express frames, signal detect low 800 ns or fault ordered sets, then 1514-octet express; gateway at 10G and 25G), every bound checker on; and random failure moments and kinds (seeds 1 and 2), on the RTL of commit 655d32d | no gap in either read context; one aborting word with `txmm_pre_abort` and `txmm_pre_done` per ended frame (9 per seed), at most one more word of it taken, none presented after it; the merge at most 3 words ahead of `txfr_ready`; every buffer page back, `TX_CT_UNDERRUNS` 0 (seeds 1-3); random: 17 / 16 failures, 5 / 3 frames ended (sensor port), 17 / 22 and 7 / 9 (gateway 25G) | no checker fires on legal input; only the ended frame lost | `make test-sensor_preempt_link_disc_10g`, `make test-preempt_link_disc_10g`, `make test-preempt_link_disc_25g`, `make test-sensor_preempt_link_rand_10g`, `make test-preempt_link_rand_25g` |
 | Pause of a preemptable class with frames granted and waiting behind express traffic, or suspended (PAUSE and PFC, gating off and on) | worst start of the paused class after the pause frame, PAUSE, gating off / on, seeds 1 and 2: 25G 3569, 3693 / 3631, 3445 bit times; 10G 3587, 3649 / 3525, 3649; sensor port 10G 3091, 3277 / 3091, 2905; PFC: no frame of the paused class started in its pause; the other preemptable class never blocked, every suspended frame resumed (`.ci/run` of 2dc065c) | 80 quanta (40,960 bit times) at 25G, 60 quanta (30,720) at 10G | `make test-fc_granted_25g`, `make test-fc_granted_10g`, `make test-fc_sensor_granted_10g` |
 | Worst reaction to a received PAUSE / PFC (latest start of a paused class after the frame's last bit, at the PMA interfaces) | PAUSE 25G 3445 bit times (seeds 1, 2), 10G 4705 (`.ci/run` on the RTL of a20155d, not rerun); PFC 25G 3632 (seeds 1-3), sensor port PFC 10G 2843 (seeds 1, 2); sensor port mixed power test with preemption 3289 (seed 1; 3159 ns before the merge looked at the pause vector); the figures other than 10G PAUSE from runs on the RTL of 3cbc70b (commit 7074a30), not of `.ci/run` | 80 quanta (40,960 bit times) at 25G, 60 quanta (30,720) at 10G | `make test-fc_rx_pause_25g`, `make test-fc_rx_pause_10g`, `make test-fc_rx_pfc_25g`, `make test-fc_sensor_rx_pfc_10g`, `make test-sensor_pwr_mix_10g` |
 | Lossless class with the integration guide's thresholds, host RX stalled | tail drops 0; fill 118 / 113 pages of 184 (gateway), 19 of 26 (sensor port) (`.ci/run` of 2dc065c) | no tail drop | `make test-fc_tx_xoff_25g`, `make test-fc_sensor_tx_xoff_10g` |
