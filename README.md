@@ -194,8 +194,8 @@ commit 275415f (the RTL of a1ee19e) ran every test again and passed them except 
 two known issues below; its logs give figures close to those of the table but not the same
 in every row (for example quiesce accept 199 / 217 of 293 and 522 of 581, `tx_linerate_util`
 0.99997 / 1.00000, express start max 38.80), and only the rows that name it were taken from
-it. The synthesis figures of both configurations are from `make synth` and `make synth
-CFG=sensor` runs on the RTL of commit a043eed.
+it. The synthesis figures are from `make synth` on the RTL of commit a043eed (gateway) and
+`make synth CFG=sensor` on the RTL of commit 655d32d (sensor port).
 
 | figure | measured | target | make target |
 |---|---|---|---|
@@ -239,7 +239,7 @@ CFG=sensor` runs on the RTL of commit a043eed.
 | Test runs (`.ci/run` of b6a465f) | 384 passed, 0 failed; 2 runs of the known-issue tests below failed as marked (printed as KNOWN) | all pass | `make test` |
 | `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of b6a465f, 8 cores, empty HOME; `make synth` and `make synth CFG=sensor` ran beside it for its first 26 minutes; after it only README and page figures) | 53 min 48 s; closing line `498 passed, 0 failed` (lint 7, elab 2, formal 20, make test 384 passed with 2 runs KNOWN, coverage 53 checks with 3 KNOWN holes, mutants 32 of 32). The run of bab4781, with nothing beside it: 33 min 30 s | 30 minutes (aim) | `.ci/run` |
 | RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties (`.ci/run` of b6a465f) | 95.95 % (1800 / 1876); 97.28 % (3938 / 4048); 22 of 22; 13 of 16, the other three known holes (KNOWN); units under 90 % (printed, not checked): common lines 83.6 %, psfp lines 86.6 % (194 / 224) | 90 %; 90 %; all; all | `make coverage` |
-| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway, on the RTL of commit a043eed: 681,642 cells, 105,528 flops, core +488.0 ps (the selector's cycle timer `sw_q` through list execute), host +2337.3 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0; units rxcls 140,003, psfp 139,471, tsel 97,876, txq 76,562, stats 62,837, pcs_rx 47,060, tsu 44,657 cells; sensor port, the same RTL: 401,547 cells, 65,467 flops, core +457.0 ps (cycle timer `sw_q` into the guard band), host +2393.4 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0, psfp 65,252 and tsel 67,644 cells; earlier runs in `syn/README.rst` (gateway on the RTL of fc59d1b: 667,183 cells, core +608.2 ps; sensor port on the RTL of a1ee19e: 382,006 cells, core +544.3 ps) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
+| Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway, on the RTL of commit a043eed: 681,642 cells, 105,528 flops, core +488.0 ps (the selector's cycle timer `sw_q` through list execute), host +2337.3 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0; units rxcls 140,003, psfp 139,471, tsel 97,876, txq 76,562, stats 62,837, pcs_rx 47,060, tsu 44,657 cells; sensor port on the RTL of commit 655d32d (the link-failure end): 402,644 cells, 65,569 flops, core +539.0 ps (the time-stamp unit's RX stage), host +2394.4 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0, psfp 65,056 and tsel 68,511 cells (on a043eed: 401,547 cells, core +457.0 ps); earlier runs in `syn/README.rst` (gateway on the RTL of fc59d1b: 667,183 cells, core +608.2 ps; sensor port on the RTL of a1ee19e: 382,006 cells, core +544.3 ps) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
 
 BASE-R FEC figures (the same `.ci/run` of 2dc065c; every FEC run passed):
 
@@ -649,7 +649,8 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   fall before the output reaches the locked candidate is argued on the FEC page, not tested.
 - Random stimulus depends on the build: a seed reproduces a run only with the same sources.
 - Timing (`make synth`, `make synth CFG=sensor`, before placement): no negative setup slack
-  in either configuration (both on the RTL of commit a043eed; results table); after layout the
+  in either configuration (gateway on the RTL of commit a043eed, sensor port on that of
+  655d32d; results table); after layout the
   slack will be smaller. With the top-level SDC's
   minimum delays of 0 (`-min`, since the integrator's hold figures are not known) the hold
   check at the top-level ports, by OpenSTA on a synthesized sensor-port netlist with ideal
@@ -716,8 +717,8 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   pwr and the pcs_rx without FEC were signed off with the minimum input delays at the ideal clock edge (stricter for hold
   than the current SDC). The gate-level checks (reset from X, `sensor_loopback_10g` on the
   netlist) passed on an earlier tree (a working tree on commit a6f2371) and were not
-  repeated; both configurations were synthesized on the RTL of commit a043eed (`make synth`,
-  `make synth CFG=sensor`, results table).
+  repeated; the gateway was synthesized on the RTL of commit a043eed (`make synth`) and the
+  sensor port on that of 655d32d (`make synth CFG=sensor`, results table).
 
 ## Repository
 
