@@ -234,11 +234,11 @@ it. The synthesis figures are from `make synth` on the RTL of commit a043eed (ga
 | RX start-of-frame hold against the wait of each start word from its wake pulse to the RX MAC, rate-adapter FIFO at its highest level (+100/-100 ppm), 0 and -100/+100 ppm (runs of commits e38f35f to dba148d, on the RTL of ed9f045) | wait at most 21 core cycles of a hold of 36 (25G), 53 of 84 (gateway 10G), 28 of 44 (sensor port 10G): `rx_sof_hold_slack_min_cycles` 15, 31, 16 (seed 1) | slack of at least 1 cycle | `make test-pwr_sof_hold_25g`, `make test-pwr_sof_hold_10g`, `make test-sensor_pwr_sof_hold_10g` |
 | RX classifier command FIFOs under minimum frames and fragments of both contexts, discards, runts, host RX stalled with tail drops (runs of commit c078127, on the RTL of ed9f045) | at most 1 command in each FIFO and 1 in both together (gateway and sensor port, seeds 1, 2); no push into a full FIFO | the page's bound: 3 in both (gateway), 2 (sensor port) | `make test-preempt_rx_cmd_25g`, `make test-sensor_preempt_rx_cmd_10g` |
 | Quiesce accept time, request to accept at the ports, traffic in both directions | `quiesce_accept_cycles_max` 194 / 233 (seeds 1, 2) of a bound of 293 at 25G; 206 (race test); sensor port 10G 514 of 581 (`.ci/run` of 2dc065c) | one maximum frame time plus 100 core cycles (293 at 25G, 581 at 10G for 1518 octets) | `make test-pwr_quiesce_25g`, `make test-pwr_quiesce_race_25g`, `make test-sensor_pwr_quiesce_10g` |
-| Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer, selector grant decision, credit-based shapers, TX free-list page accounting) | 20 SymbiYosys tasks (19 unbounded proofs, the 8-page free list bounded to 22 cycles): 20 passed in the `.ci/run` of b6a465f (formal wall time 796 s, beside the tests and two syntheses; 441 s in that of bab4781); the grant proof ties the merge's return pulses low (the no-grant-in-a-return-cycle term is not proved) | all | `make formal` |
-| Mutation campaign: 30 one-line RTL faults (15 control, 15 data lines drawn by `dv/scripts/draw_mutants.sh 20261219 200` on commit ed9f045), each on a copy of the tree, run on the sensor port or a unit bench | 29 killed, 1 waived (M19, the TX timestamp time-out that no stimulus reaches), 0 equivalent, 0 survived; in the `.ci/run` of b6a465f all 30 rows and both unmutated base runs met their table result (32 passed), 934 s wall with `VG_JOBS=8` | every mutant killed, proved equivalent or waived (at most two) | `make mutants` |
-| Test runs (`.ci/run` of b6a465f) | 384 passed, 0 failed; 2 runs of the known-issue tests below failed as marked (printed as KNOWN) | all pass | `make test` |
-| `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of b6a465f, 8 cores, empty HOME; `make synth` and `make synth CFG=sensor` ran beside it for its first 26 minutes; after it only README and page figures) | 53 min 48 s; closing line `498 passed, 0 failed` (lint 7, elab 2, formal 20, make test 384 passed with 2 runs KNOWN, coverage 53 checks with 3 KNOWN holes, mutants 32 of 32). The run of bab4781, with nothing beside it: 33 min 30 s | 30 minutes (aim) | `.ci/run` |
-| RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties (`.ci/run` of b6a465f) | 95.95 % (1800 / 1876); 97.28 % (3938 / 4048); 22 of 22; 13 of 16, the other three known holes (KNOWN); units under 90 % (printed, not checked): common lines 83.6 %, psfp lines 86.6 % (194 / 224) | 90 %; 90 %; all; all | `make coverage` |
+| Formal proofs (synchronous and asynchronous FIFO, skid buffer, clock-gate enable register, quiesce sequencer, selector grant decision, credit-based shapers, TX free-list page accounting) | 20 SymbiYosys tasks (19 unbounded proofs, the 8-page free list bounded to 22 cycles): 20 passed in the `.ci/run` of 369f6e0 (formal wall time 760 s, beside the tests and, for its first 15 minutes, `make synth CFG=sensor`; 441 s in that of bab4781); the grant proof ties the merge's return pulses low (the no-grant-in-a-return-cycle term is not proved) | all | `make formal` |
+| Mutation campaign: 30 one-line RTL faults (15 control, 15 data lines drawn by `dv/scripts/draw_mutants.sh 20261219 200` on commit ed9f045), each on a copy of the tree, run on the sensor port or a unit bench | 29 killed, 1 waived (M19, the TX timestamp time-out that no stimulus reaches), 0 equivalent, 0 survived; in the `.ci/run` of 369f6e0 all 30 rows and both unmutated base runs met their table result (32 passed), 1038 s wall with `VG_JOBS=8` | every mutant killed, proved equivalent or waived (at most two) | `make mutants` |
+| Test runs (`.ci/run` of 369f6e0) | 397 passed, 0 failed; 2 runs of the known-issue tests below failed as marked (printed as KNOWN) | all pass | `make test` |
+| `.ci/run` wall time (lint, test, elab and formal side by side, then coverage and mutants; clean clone of 369f6e0, 8 cores, empty HOME; `make synth CFG=sensor` ran beside it for its first 15 minutes; after it only README and synthesis notes) | 54 min 16 s (lint, elab, formal and `make test` 36 min 28 s, coverage 30 s, mutants 17 min 18 s); closing line `512 passed, 0 failed` (lint 7, elab 2, formal 20, make test 397 passed with 2 runs KNOWN, coverage 54 checks with 3 KNOWN holes, mutants 32 of 32). The run of bab4781, with nothing beside it: 33 min 30 s | 30 minutes (aim) | `.ci/run` |
+| RTL lines; RTL branches of `rtl/` (points of Verilator's line coverage, definitions in `doc/testplan.rst`, "Cover points"); covergroup checks; corner-case cover properties (`.ci/run` of 369f6e0) | 95.95 % (1801 / 1877); 97.33 % (3940 / 4048); 22 of 22; 14 of 17, the other three known holes (KNOWN); units under 90 % (printed, not checked): common lines 83.6 %, psfp lines 86.6 % (194 / 224) | 90 %; 90 %; all; all | `make coverage` |
 | Synthesis, slow corner before placement (ideal clocks, no wires): cells, flops, worst setup slack per clock | gateway, on the RTL of commit a043eed: 681,642 cells, 105,528 flops, core +488.0 ps (the selector's cycle timer `sw_q` through list execute), host +2337.3 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0; units rxcls 140,003, psfp 139,471, tsel 97,876, txq 76,562, stats 62,837, pcs_rx 47,060, tsu 44,657 cells; sensor port on the RTL of commit 655d32d (the link-failure end): 402,644 cells, 65,569 flops, core +539.0 ps (the time-stamp unit's RX stage), host +2394.4 ps, TX PMA +1645.6 ps, RX PMA +1643.8 ps, total negative slack 0, psfp 65,056 and tsel 68,511 cells (on a043eed: 401,547 cells, core +457.0 ps); earlier runs in `syn/README.rst` (gateway on the RTL of fc59d1b: 667,183 cells, core +608.2 ps; sensor port on the RTL of a1ee19e: 382,006 cells, core +544.3 ps) | no negative slack at 390.625 / 402.83 / 250 MHz | `make synth`, `make synth CFG=sensor` |
 
 BASE-R FEC figures (the same `.ci/run` of 2dc065c; every FEC run passed):
@@ -550,11 +550,13 @@ Misses, weaknesses and limits found by the tests, by review and by reasoning:
   tests build their own two (their package replaces the shared one, with their probe and
   checkers); every bench is built with coverage (runs about 1.42 times the CPU); long sweeps
   run on one seed. `make coverage` and `make mutants` run after `make test` (each mutant
-  builds its own bench from its copy of the tree). `.ci/run` took 53 min 48 s on b6a465f with
-  both syntheses beside it for 26 minutes (33 min 30 s on bab4781 with nothing beside it)
-  against the aim of 30 (results table); the tests added after bab4781 (the list-switch,
-  bank-role and stream-gate switch sweeps) add about 11 CPU-minutes of runs without
-  coverage, about 16 with it; no `.ci/run` with them has run with nothing beside it. The
+  builds its own bench from its copy of the tree). `.ci/run` took 54 min 16 s on 369f6e0 with
+  `make synth CFG=sensor` beside it for 15 minutes (53 min 48 s on b6a465f with both
+  syntheses beside it; 33 min 30 s on bab4781 with nothing beside it) against the aim of 30
+  (results table); the tests added after bab4781 add about 11 CPU-minutes of runs without
+  coverage (the list-switch, bank-role and stream-gate switch sweeps) and 4 with it (the
+  link-failure end tests, 13 runs of 12 to 39 s in the `.ci/run` of 369f6e0); no `.ci/run`
+  with them has run with nothing beside it. The
   planted bugs outside the 30-mutant table
   (`dv/tests/stats/run_mutants.sh`, `dv/scripts/run_mutants_tb.py`, the power checkers'
   planted bugs in the test plan and `dv/formal/README.rst`) are run by hand.
