@@ -230,7 +230,7 @@ module vg_txmm #(
   wire [   2:0] full;
   wire [   2:0] empty;
   wire [   2:0] pop;
-  // The preemptable lane takes no word while a link-failure end is pending ("Merge state").
+  // The preemptable lane takes no word while a link-failure end is pending ("Link failure").
   wire          pre_hold;
   wire [   2:0] push = in_valid & ~full & {1'b1, !pre_hold, 1'b1};
 
